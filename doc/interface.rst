@@ -1,0 +1,1091 @@
+Murter-COT interface specification
+==================================
+
+Murter-COT is an eight-phase digital constant-on-time controller for a buck
+rail. An error ADC feeds a PID compensator whose output is compared every core
+cycle against a synthetic ramp. Each crossing is a trigger, and the triggers
+are handed to the active phases in rotation. Every trigger becomes one pulse
+of Ton = Vref / Vin x Tsw, counted in 2.5 ns core cycles and finished on one
+of the 16 taps of the phase's delay line, which gives 156.25 ps resolution.
+The delay lines sit outside the block. The calibration engine trims each line
+against a reference counter, and a ninth line, the replica, tracks drift in
+the background. The fault manager logs every cause, decides retries and
+fallbacks, and runs the rail's protection.
+
+This document gives what is seen at the ports and registers. A transaction
+model written from it predicts every trigger, every pulse and every cause
+code. Throughout, *edge n* is a rising edge of ``clk_i``, a value *registered
+at edge n* is visible in *cycle n*, the cycle that follows edge n, and an
+input *sampled at edge n* is the value it holds in cycle n-1.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Effect when 0
+   * - ``ENABLE_TRACKING``
+     - 1
+     - No replica logic. ``dl_ring_en_o[8]`` is held low and ``dl_trim_o[8]``
+       at 32. No replica cause is raised and no background delta is applied.
+   * - ``ENABLE_SHEDDING``
+     - 1
+     - No add or shed. Every enabled phase stays active while the rail runs.
+
+Clocks and reset
+----------------
+
+``clk_i`` is the core clock, 400 MHz nominal. Every register, the APB slave
+and every output except ``ps_pwm_o`` are synchronous to it. Each
+``dl_ring_clk_i[n]`` is asynchronous, up to 400 MHz, and runs only while the
+matching ``dl_ring_en_o[n]`` is high.
+
+``rst_ni`` is asserted asynchronously and released synchronously through a
+two-flop reset synchronizer, so the core domain leaves reset on the second
+``clk_i`` edge after ``rst_ni`` rises. Each ring domain has its own
+synchronizer clocked by its ring clock. A ring domain whose ring is stopped
+stays in reset, which is harmless because the core only uses differences of
+its count. The ring domains have no reset input of their own.
+
+While the core domain is in reset:
+
+* ``ps_pwm_o``, ``dl_launch_o``, ``dl_ring_en_o`` and ``ps_en_o`` are low,
+  ``dl_trim_o`` is 32 on every line and ``dl_tap_o`` is 0;
+* ``dac_ref_code_o`` is 0, ``pgood_o``, ``fault_alert_o`` and ``irq_o`` are
+  low;
+* ``apb_pready_o`` is low, so no APB transfer completes, and
+  ``apb_prdata_o`` and ``apb_pslverr_o`` are 0;
+* every sample input is ignored.
+
+Every register then holds its reset value. An APB transfer whose setup phase
+falls in the first cycle after release completes normally, with the same
+timing as any other.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - Core clock, also PCLK
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low, asynchronous assertion
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address, word aligned
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32
+     - Write and read data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Byte strobes for writes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1
+     - Transfer completion and error
+   * - ``adc_err_valid_i``
+     - in
+     - 1
+     - One cycle per error sample, nominally every 16 cycles (25 MSPS)
+   * - ``adc_err_sample_i``
+     - in
+     - 10
+     - Signed, DAC minus Vout, 0.5 mV per LSB
+   * - ``isns_valid_i``
+     - in
+     - 1
+     - One cycle per current-sense set, nominally every 32 cycles (12.5 MSPS)
+   * - ``isns_sample_i``
+     - in
+     - 8 x 10
+     - Unsigned phase currents, nominally 0.1 A per LSB with zero at code 128
+   * - ``vin_valid_i``, ``vin_sample_i``
+     - in
+     - 1, 12
+     - Input voltage, unsigned, 4 mV per LSB
+   * - ``temp_valid_i``, ``temp_sample_i``
+     - in
+     - 1, 12
+     - Die temperature, signed, 0.125 C per LSB
+   * - ``dac_ref_code_o``
+     - out
+     - 12
+     - Reference DAC code, 0.5 mV per LSB
+   * - ``ps_pwm_o``
+     - out
+     - 8
+     - High-side on request per phase
+   * - ``ps_en_o``
+     - out
+     - 8
+     - Power-stage enable per phase; low tri-states both switches
+   * - ``dl_trim_o``
+     - out
+     - 9 x 6
+     - Trim per line, index 8 is the replica; a higher code is a longer delay
+   * - ``dl_tap_o``
+     - out
+     - 8 x 4
+     - Tap select per phase line
+   * - ``dl_launch_o``
+     - out
+     - 8
+     - Launch per phase line
+   * - ``dl_eop_i``
+     - in
+     - 8
+     - End of pulse per phase line, asynchronous
+   * - ``dl_ring_en_o``
+     - out
+     - 9
+     - Ring-oscillator mode per line
+   * - ``dl_ring_clk_i``
+     - in
+     - 9
+     - Ring clock per line, asynchronous
+   * - ``pgood_o``
+     - out
+     - 1
+     - Power good
+   * - ``fault_alert_o``
+     - out
+     - 1
+     - High while the rail is in a fault state or the cause log is not empty
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, high while any enabled IRQ_STATUS bit is set
+
+Every output except ``ps_pwm_o`` comes straight from a flop. ``ps_pwm_o[p]``
+is formed by the pulse gate as ``pulse & ~(eop & armed)``, so its falling edge
+in fine mode follows ``dl_eop_i[p]`` without a clock.
+
+Register interface
+------------------
+
+Transfers
+~~~~~~~~~
+
+The slave is APB4 with one wait state. ``apb_pready_o`` is low in the first
+access cycle (``psel`` and ``penable`` high) and high in the second, so every
+transfer takes a setup cycle and two access cycles. Read data and
+``apb_pslverr_o`` are valid with ``apb_pready_o``. Writes take effect at the
+edge that ends the transfer. ``apb_pprot_i`` is ignored.
+
+``apb_pslverr_o`` is raised, and the transfer has no effect, for an address
+that is not in the map, an address that is not word aligned, and a write to a
+read-only register. Writes use ``apb_pstrb_i``: a byte lane whose strobe is low
+keeps its old value, and a command bit acts only if its lane is enabled.
+Reserved bits read as 0 and ignore writes.
+
+Shadow registers and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration writes land in shadow registers, and a read returns the shadow.
+Writing 1 to ``CTRL.COMMIT`` marks the four shadow groups pending. Each
+pending group copies its shadow into the live copy that the logic uses in the
+first cycle after the commit write in which its safe point holds, and then is
+no longer pending. ``STATUS.COMMIT_PENDING`` is high while any group is
+pending, and ``IRQ_STATUS.COMMIT_DONE`` sets when the last one applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Safe point
+   * - Loop
+     - PID_KP, PID_KI, PID_KD, PID_INT_LIMIT, BOOST_CFG, RAMP1_CFG, RAMP2_CFG,
+       RAMP2_FLOOR
+     - a cycle with ``adc_err_valid_i`` high, or the rail not in SOFTSTART or
+       REGULATE
+   * - Timing
+     - TSW, PULSE_CFG, PHASE_EN, INS_OFFSET_LO, INS_OFFSET_HI
+     - a cycle with no pending trigger, no trigger and no start, or the rail
+       not in SOFTSTART or REGULATE
+   * - Current sense
+     - ISNS_CAL[0..7], SHARE_CFG
+     - a cycle with ``isns_valid_i`` high, or the rail not in SOFTSTART or
+       REGULATE
+   * - Limits
+     - OV_CFG, UV_CFG, OC_PHASE_CFG, OC_TOTAL_CFG, OT_CFG, HICCUP_CFG,
+       SHED_CFG, SHED_DWELL
+     - every cycle
+
+The other writable registers act directly.
+
+Register map
+~~~~~~~~~~~~
+
+Access: RW read-write, RO read-only, W1 write 1 to act (reads 0), W1C write 1
+to clear, WO write-only (reads 0). Addresses are byte offsets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 34 12 20
+
+   * - Offset
+     - Register
+     - Access
+     - Field (bits)
+     - Reset
+     - Note
+   * - 0x000
+     - ID
+     - RO
+     - ID (31:0)
+     - 0x4D520100
+     -
+   * - 0x004
+     - CTRL
+     - RW
+     - RAIL_EN (0) RW, COMMIT (1) W1, FAULT_CLEAR (2) W1
+     - 0
+     - direct
+   * - 0x008
+     - STATUS
+     - RO
+     - RAIL_STATE (2:0), PGOOD (3), COMMIT_PENDING (4), BOOST (5), ALERT (6),
+       CAL_DONE (7), HICCUP_COUNT (11:8)
+     - 0
+     -
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - FAULT (0), PGOOD_RISE (1), PGOOD_FALL (2), COMMIT_DONE (3),
+       CAL_DONE (4), LOG_DROP (5)
+     - 0
+     -
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS
+     - 0
+     - direct
+   * - 0x020
+     - VBOOT
+     - RW
+     - CODE (11:0)
+     - 1600
+     - direct, 0.80 V
+   * - 0x024
+     - VID_TARGET
+     - RW
+     - CODE (11:0)
+     - 1600
+     - direct
+   * - 0x028
+     - REF_CFG
+     - RW
+     - SS_STEP (7:0), SLEW_STEP (15:8), TICK_DIV (24:16)
+     - 10, 20, 399
+     - direct
+   * - 0x02C
+     - REF_STATUS
+     - RO
+     - CODE (11:0), RAMPING (16), SS_DONE (17)
+     - 0
+     -
+   * - 0x040
+     - PID_KP
+     - RW
+     - KP (15:0)
+     - 256
+     - loop
+   * - 0x044
+     - PID_KI
+     - RW
+     - KI (15:0)
+     - 8
+     - loop
+   * - 0x048
+     - PID_KD
+     - RW
+     - KD (15:0)
+     - 0
+     - loop
+   * - 0x04C
+     - PID_INT_LIMIT
+     - RW
+     - LIMIT (15:0)
+     - 4096
+     - loop
+   * - 0x050
+     - BOOST_CFG
+     - RW
+     - ON (8:0), OFF (24:16), EN (31)
+     - 60, 30, 1
+     - loop
+   * - 0x054
+     - RAMP1_CFG
+     - RW
+     - GAIN (15:0), LEAK (19:16)
+     - 21, 10
+     - loop
+   * - 0x058
+     - RAMP2_CFG
+     - RW
+     - START (15:0, signed), SLOPE (31:16)
+     - 40, 128
+     - loop
+   * - 0x05C
+     - RAMP2_FLOOR
+     - RW
+     - FLOOR (15:0, signed)
+     - -40
+     - loop
+   * - 0x060
+     - TSW
+     - RW
+     - PERIOD (15:0), core cycles with 5 fraction bits
+     - 21333
+     - timing, 600 kHz
+   * - 0x064
+     - PULSE_CFG
+     - RW
+     - MIN_OFF (7:0), MIN_ON (24:16)
+     - 20, 8
+     - timing, cycles
+   * - 0x068
+     - PHASE_EN
+     - RW
+     - MASK (7:0)
+     - 0xFF
+     - timing
+   * - 0x06C
+     - INS_OFFSET_LO
+     - RW
+     - P0 (4:0), P1 (12:8), P2 (20:16), P3 (28:24)
+     - 0
+     - timing, fine LSBs
+   * - 0x070
+     - INS_OFFSET_HI
+     - RW
+     - P4 (4:0), P5 (12:8), P6 (20:16), P7 (28:24)
+     - 0
+     - timing, fine LSBs
+   * - 0x074
+     - TON_STATUS
+     - RO
+     - BASE_TON (12:0), VIN_AVG (27:16)
+     - 0, 3000
+     -
+   * - 0x080
+     - OV_CFG
+     - RW
+     - THRESHOLD (8:0), COUNT (19:16), RESPONSE (25:24)
+     - 200, 4, latch
+     - limits
+   * - 0x084
+     - UV_CFG
+     - RW
+     - THRESHOLD (8:0), COUNT (19:16), RESPONSE (25:24)
+     - 200, 4, hiccup
+     - limits
+   * - 0x088
+     - OC_PHASE_CFG
+     - RW
+     - LIMIT (11:0), COUNT (19:16), RESPONSE (25:24)
+     - 400, 8, hiccup
+     - limits, 0.1 A
+   * - 0x08C
+     - OC_TOTAL_CFG
+     - RW
+     - LIMIT (15:0), COUNT (19:16), RESPONSE (25:24)
+     - 2000, 8, hiccup
+     - limits, 0.1 A
+   * - 0x090
+     - OT_CFG
+     - RW
+     - LIMIT (11:0), HYSTERESIS (23:12), RESPONSE (25:24)
+     - 960, 80, shutdown
+     - limits, 0.125 C
+   * - 0x094
+     - HICCUP_CFG
+     - RW
+     - WAIT_US (15:0), MAX (19:16)
+     - 200, 3
+     - limits
+   * - 0x098
+     - SHED_CFG
+     - RW
+     - SHED_THRESHOLD (15:0), ADD_THRESHOLD (31:16)
+     - 50, 100
+     - limits, 0.1 A per phase
+   * - 0x09C
+     - SHED_DWELL
+     - RW
+     - DWELL_US (15:0), MIN_PHASES (19:16), EN (24)
+     - 50, 2, 0
+     - limits
+   * - 0x0A0 + 4n
+     - ISNS_CAL[n]
+     - RW
+     - OFFSET (9:0), GAIN (27:16)
+     - 128, 2048
+     - current sense, n = 0..7
+   * - 0x0C0
+     - SHARE_CFG
+     - RW
+     - GAIN (7:0), CLAMP (12:8), FILTER (19:16)
+     - 16, 8, 6
+     - current sense
+   * - 0x100
+     - CAL_CTRL
+     - RW
+     - PHASES (8:0) RW, START (16) W1
+     - 0
+     - direct, bit 8 is the replica
+   * - 0x104
+     - CAL_STATUS
+     - RO
+     - BUSY (8:0), DONE (15), SKIPPED (24:16)
+     - 0
+     -
+   * - 0x108
+     - CAL_RESULT
+     - RO
+     - PASSED (8:0), FAILED (24:16)
+     - 0
+     -
+   * - 0x10C
+     - CAL_CFG
+     - RW
+     - STALL_LIMIT (7:0), GLITCH_TOL (11:8), TRACK_THRESHOLD (23:16),
+       DRIFT_BOUND (29:24)
+     - 64, 4, 16, 8
+     - direct
+   * - 0x110
+     - CAL_TARGET
+     - RW
+     - TARGET (12:0), BRACKET_LIMIT (23:16)
+     - 2048, 24
+     - direct
+   * - 0x114
+     - CAL_LIMITS
+     - RW
+     - MIN_COUNT (12:0), MAX_COUNT (28:16)
+     - 1024, 4096
+     - direct
+   * - 0x120 + 4n
+     - CAL_TABLE[n]
+     - RO
+     - CODE (5:0), CAUSE (11:8), RETRIES (13:12), PASSED (16), GAVE_UP (17)
+     - 32, 0, 0, 0, 0
+     - n = 0..8
+   * - 0x150 + 4n
+     - CAL_COUNT[n]
+     - RO
+     - COUNT_K (12:0), COUNT_K1 (28:16)
+     - 0
+     - n = 0..8
+   * - 0x180
+     - LOG_STATUS
+     - RO
+     - LEVEL (4:0), DROPPED (15:8)
+     - 0
+     -
+   * - 0x184
+     - LOG_TIME
+     - RO
+     - TIME_US (31:0) of the oldest entry
+     - 0
+     -
+   * - 0x188
+     - LOG_ENTRY
+     - RO
+     - SOURCE (1:0), INDEX (7:4), CAUSE (11:8), ACTION (14:12),
+       REPEATS (23:16), VALID (31)
+     - 0
+     - oldest entry
+   * - 0x18C
+     - LOG_POP
+     - WO
+     - POP (0)
+     - 0
+     - removes the oldest entry
+   * - 0x1A0
+     - PHASE_STATE
+     - RO
+     - ACTIVE (7:0), FINE (15:8), READY (23:16), CALIBRATING (31:24)
+     - 0
+     -
+   * - 0x1C0 + 4n
+     - TEL_PHASE[n]
+     - RO
+     - CURRENT (11:0, signed), PEAK (27:16, signed)
+     - 0
+     - 0.1 A, n = 0..7
+   * - 0x1E0
+     - TEL_TOTAL
+     - RO
+     - CURRENT (15:0, signed), PEAK (31:16, signed)
+     - 0
+     - 0.1 A
+   * - 0x1E4
+     - TEL_VIN
+     - RO
+     - VIN (11:0)
+     - 0
+     - 4 mV
+   * - 0x1E8
+     - TEL_TEMP
+     - RO
+     - TEMP (11:0, signed), PEAK (27:16, signed)
+     - 0
+     - 0.125 C
+   * - 0x1EC
+     - TEL_PEAK_CLR
+     - WO
+     - CLEAR (0)
+     - 0
+     - clears every peak
+
+Response codes are 0 latch, 1 shutdown, 2 hiccup and 3 log only. Rail states
+are 0 OFF, 1 CALIBRATE, 2 SOFTSTART, 3 REGULATE, 4 FAULT_OFF, 5 HICCUP_WAIT and
+6 LATCHED. The C header ``sw/mrt_regs.h`` holds the same map.
+
+Reference and rail sequencing
+-----------------------------
+
+The rail state machine runs in the fault manager.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Stages
+     - Reference code
+     - Leaves to
+   * - OFF
+     - disabled
+     - 0
+     - CALIBRATE when ``CTRL.RAIL_EN`` is 1
+   * - CALIBRATE
+     - disabled
+     - 0
+     - SOFTSTART once every enabled line and the replica has passed or failed
+       its first attempt
+   * - SOFTSTART
+     - held off until the output is met, then enabled
+     - rises by SS_STEP each microsecond tick up to VBOOT
+     - REGULATE when the code reaches VBOOT
+   * - REGULATE
+     - enabled
+     - slews by SLEW_STEP each tick towards VID_TARGET
+     - fault states on a protection response
+   * - FAULT_OFF
+     - disabled
+     - 0
+     - SOFTSTART once the shutdown condition has cleared
+   * - HICCUP_WAIT
+     - disabled
+     - 0
+     - SOFTSTART after HICCUP_CFG.WAIT_US
+   * - LATCHED
+     - disabled
+     - 0
+     - OFF on ``CTRL.FAULT_CLEAR``
+
+Clearing ``CTRL.RAIL_EN`` sends every state except LATCHED to OFF at once.
+Power good (``pgood_o`` and ``STATUS.PGOOD``) is high exactly while the rail is
+in REGULATE. Disabled stages have ``ps_en_o`` low and ``ps_pwm_o`` low, and a
+pulse in progress is cut at the next edge when the stages are disabled.
+
+The microsecond tick is one cycle in every TICK_DIV + 1. In SOFTSTART the code
+starts at 0 and becomes min(code + SS_STEP, VBOOT) at each tick. In REGULATE
+the code becomes min(code + SLEW_STEP, target) or max(code - SLEW_STEP,
+target) at each tick, and ``REF_STATUS.RAMPING`` is high while the code
+differs from VID_TARGET. A write to VID_TARGET during a slew redirects it
+from the current code.
+
+A restart can find the output still charged. While the rail is in SOFTSTART
+the stages stay disabled, the integrator is held at 0 and the overvoltage
+check is masked, until the first error sample that is not negative or until
+the code reaches VBOOT, whichever is first. All three are then released
+together and stay released until the rail leaves SOFTSTART. The output is
+therefore picked up where it stands instead of being discharged or tripping
+overvoltage.
+
+The hiccup counter (``STATUS.HICCUP_COUNT``) counts hiccup responses. It is
+cleared when the rail has stayed in REGULATE for WAIT_US, by FAULT_CLEAR and
+in OFF. A hiccup response that finds the counter at HICCUP_CFG.MAX latches the
+rail instead and logs cause 14 (hiccup limit).
+
+Voltage loop
+------------
+
+The loop works on the error samples e(n), in 0.5 mV LSBs, positive when the
+output is below the reference. The rail is *running* in a cycle when the
+fault manager's state is SOFTSTART or REGULATE and the stages are enabled.
+
+PID
+~~~
+
+Let a sample be registered at edge E0. All coefficients are unsigned 16-bit
+values with 8 fraction bits.
+
+* At edge E0+1: P = KP x e, D = KD x e and I_in = KI x e are registered, with
+  I_in forced to 0 while the integrator is frozen (boost active, or the
+  integrator held by the rail sequencing).
+* At edge E0+2: S = P + D - D_prev + I + I_in (30-bit signed), where D_prev is
+  the D of the previous sample and I the integrator, and the integrator's
+  candidate I + I_in, are registered.
+* At edge E0+3: the output u = S >>> 8, saturated to 16-bit signed, is
+  registered; I becomes the candidate clamped to plus or minus
+  (INT_LIMIT << 8); D_prev becomes this sample's D.
+
+While the rail is not running, I and D_prev are 0 and u is 0. The product
+terms are computed without a subtraction in front of a multiply.
+
+Ramp
+~~~~
+
+The ramp has two terms. Let n_on(t) be the number of phases whose pulse flop
+is set in cycle t, n_act(t) the number of active phases, Vavg(t) the averaged
+Vin (``TON_STATUS.VIN_AVG``) and R(t) the reference code.
+
+Term one emulates the summed inductor ripple. With
+s(t) = n_on(t) x Vavg(t) - n_act(t) x (R(t) >> 3), the 32-bit accumulator A1
+is updated at every edge t+1 as
+
+  A1(t+1) = sat32(A1(t) + GAIN x s(t-2) - leak(A1(t)))
+
+where leak(a) is 0 for LEAK = 0 and a >>> LEAK otherwise. Term one is
+A1 >>> 16.
+
+Term two restarts at each trigger and falls at a fixed slope. The accumulator
+A2 has 8 fraction bits. At edge t+1, A2 becomes START << 8 if a trigger was
+registered in cycle t, and max(A2 - SLOPE, FLOOR << 8) otherwise. Term two is
+A2 >>> 8.
+
+While the rail is not running, A1 is 0 and A2 is FLOOR << 8. The ramp is
+registered: ramp(t+1) = (A1(t) >>> 16) + (A2(t) >>> 8), 17-bit signed.
+
+Trigger
+~~~~~~~
+
+The comparison c(t) = u(t) > ramp(t) runs every cycle. A trigger is
+registered at edge t+1 when c(t) holds, the rail is running in cycle t and the
+trigger is armed in cycle t. A trigger disarms it. It is armed again after any
+cycle in which c is false or A2 sits at its floor. The arm flag is set in
+reset. A trigger is a one-cycle strobe to the sequencer, which holds it as a
+pending request (see Phase sequencer).
+
+An error sample registered at edge E0 that makes c true gives its trigger at
+edge E0+4 at the latest, and the pulse starts at edge E0+6. The sample-to-PWM
+latency is therefore 6 cycles after the registering edge, within the 8-cycle
+limit.
+
+Boost
+~~~~~
+
+Boost is evaluated at edge E0+1 of each sample. It is 0 when BOOST_CFG.EN is
+0 or the rail is not in REGULATE. Otherwise it sets when e > ON, clears when
+e < OFF and holds in between. While boost is high the integrator is frozen,
+every shed phase is added (see Phase sequencer) and the sequencer starts every
+pickable phase without waiting for a trigger.
+
+Overvoltage and undervoltage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At edge E0+1 the overvoltage count increments when e < -OV_CFG.THRESHOLD and
+clears otherwise, and likewise the undervoltage count with e >
+UV_CFG.THRESHOLD. The flag is high while the count has reached max(COUNT, 1).
+Undervoltage is masked until power good, and overvoltage while the rail
+sequencing masks it.
+
+Phase sequencer
+---------------
+
+A phase is *enabled* when its PHASE_EN bit is set. While the rail is running,
+an enabled phase is *active* unless it has been shed. A phase is *pickable*
+in cycle n when:
+
+* it was active, its line ready and its phase not over its current limit in
+  cycle n-1, and the stages were enabled in cycle n-1;
+* it has no pulse in progress and was not picked in cycle n-1;
+* a pulse started at edge n+2 would start no earlier than
+  max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
+
+The request in cycle n is the pending flag or a trigger registered at edge n.
+If the request is present and a phase is pickable, the first pickable phase in
+rotation order, starting from the phase after the last one started, is
+picked. Its start strobe is registered at edge n+1 and the pending flag is
+cleared at that edge. Otherwise the pending flag takes the request. A trigger
+that arrives while the pending flag is set is merged with it. Under boost,
+every pickable phase is picked in cycle n, whether or not a request is
+present, and the last of them in rotation order sets the next rotation point.
+
+In normal operation the next phase is always pickable, so the rotation is
+strict. A phase that is over its current limit is skipped and the request
+passes to the next pickable phase, so no trigger is lost.
+
+``ps_en_o[p]`` is registered high while the stages are enabled and phase p is
+active.
+
+Add and shed
+~~~~~~~~~~~~
+
+Shedding runs when SHED_DWELL.EN is 1 and ``ENABLE_SHEDDING`` is set. With n
+active phases and the filtered total current I (0.1 A), one phase is shed
+when I < SHED_THRESHOLD x (n - 1) has held for DWELL_US and n is above
+MIN_PHASES, and one phase is added when I > ADD_THRESHOLD x n. The highest
+active index is shed first and phases come back in the reverse order. Under
+boost every shed phase is added at once. A shed phase stops being active
+after its last pulse-done, its stage is disabled, and it is recalibrated. An
+added phase becomes active only when its line reports ready.
+
+On-time generator
+-----------------
+
+Ton arithmetic
+~~~~~~~~~~~~~~
+
+Vin is averaged over blocks of four valid samples: VIN_AVG becomes the sum of
+a block shifted right by 2 after the fourth sample of the block. It is 3000
+(12.0 V) from reset until the first block completes. With V = max(VIN_AVG,
+1024), the reciprocal Q = floor(2^33 / V) is produced by an iterative
+shift-subtract unit that restarts on every new VIN_AVG, and the base on-time
+in fine LSBs (1/16 of a core cycle) is
+
+  BASE_TON = clamp((R x TSW x Q + 2^36) >> 37, MIN_ON x 16, 8191)
+
+where R is the reference code. This is the rounded value of R x TSW / (16 x V),
+which equals Vref / Vin x Tsw in fine LSBs. The reciprocal's truncation adds
+less than 0.001 LSB, so BASE_TON is within half a fine LSB (plus that
+truncation) of the double-precision formula on the same inputs.
+
+The pulse whose flop sets at edge S latches the per-phase on-time formed from
+the BASE_TON of cycle S-1. BASE_TON in cycle S-1 is computed from a reference
+code, a TSW and a VIN_AVG each present in some cycle between S-48 and S-1.
+
+For phase p in fine mode, with its balance correction B(p) (signed, fine
+LSBs) and insertion offset O(p) (INS_OFFSET, fine LSBs):
+
+  T(p) = clamp(BASE_TON + B(p) - O(p), MIN_ON x 16, 8191)
+
+and the pulse has coarse count C = T(p) >> 4 and tap k = T(p) & 15. The
+insertion offset removes the line's own launch-to-output delay, net of the
+PWM path, so the pulse width is T(p) x 156.25 ps plus the line's residual.
+
+In coarse-only mode the offset is not applied and the count is the on-time
+rounded to the nearest cycle: C = min((clamp(BASE_TON + B(p), MIN_ON x 16,
+8191) + 8) >> 4, 511).
+
+Pulse timing
+~~~~~~~~~~~~
+
+For a pulse whose flop sets at edge S with count C:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Fine mode
+     - Coarse-only mode
+   * - S
+     - pulse flop sets, ``ps_pwm_o`` rises, ``dl_tap_o`` takes k
+     - pulse flop sets, ``ps_pwm_o`` rises
+   * - S + C
+     - ``dl_launch_o`` and armed rise
+     - pulse flop clears, ``ps_pwm_o`` falls
+   * - S + C + 2
+     - pulse flop and ``dl_launch_o`` clear
+     -
+   * - S + C + 4
+     - verdict, pulse-done strobe, armed falls
+     - pulse-done strobe
+
+``ps_pwm_o`` falls at the earlier of the clearing of the pulse flop and the
+first rise of ``dl_eop_i`` while armed. No pulse is longer than C + 2 cycles.
+``dl_tap_o`` holds its value until the next start of the phase. Armed is low
+at every start.
+
+End of pulse is passed through a two-flop synchronizer, and a sticky flag is
+set by the synchronized level in the cycles after edge S+C. The verdict at
+edge S+C+4 is:
+
+* early, when the synchronized level was already high in cycle S+C-1, that is
+  before the launch could have reached the line;
+* missing, when the sticky flag is still clear;
+* good otherwise.
+
+A missing or early verdict is a bad pulse. The pulse-done strobe never waits
+for the line. A phase is busy from edge S to the edge that registers its
+pulse-done.
+
+Calibration
+-----------
+
+Measurement
+~~~~~~~~~~~
+
+A free-running reference counter defines measurement windows of exactly 4,096
+core cycles, each followed by a gap of 64 cycles, for all nine lines at once.
+Each line has a 13-bit Gray counter clocked by its ring, never cleared during
+operation. Its value is synchronized into the core domain by two flops per
+bit and converted to binary there. A count is the difference of the values
+read at both ends of a window, modulo 8,192. A ring period of 5.0 ns, the
+nominal 16 taps of 156.25 ps traversed twice, gives 2,048 counts.
+
+Attempt
+~~~~~~~
+
+Every line calibrates with its own successive-approximation register, all
+lines in parallel. An attempt is:
+
+#. Ring enable and health check. The ring is enabled with the trim at 32.
+   For 256 core cycles, independent of the windows, the count must change at
+   least once every STALL_LIMIT cycles, must step by no more than two in one
+   core cycle, and must end between MIN_COUNT / 16 and MAX_COUNT / 16. The
+   attempt then waits for the next window.
+#. Six SAR windows. The trial codes set bits 5 down to 0 in turn, starting
+   from 32. A trial keeps its bit when its count is at least TARGET. The
+   result k is the largest code whose count reached the target.
+#. If k is 0 or 63 the attempt fails as SAR on a rail. Otherwise three
+   verify windows measure k, k again, and k + 1.
+#. The two counts of k must differ by at most GLITCH_TOL. Then count(k) must
+   be at least TARGET - 1 and count(k+1) at most TARGET. The final code is
+   the nearer of k and k+1 to the target (k on a tie), and its distance from
+   the target must be at most BRACKET_LIMIT counts.
+
+The trim takes each trial code in the gap before its window. During every
+window the ring is also watched continuously: no Gray change for STALL_LIMIT
+cycles, or a count below MIN_COUNT, stops the attempt as a stopped ring, and
+a count above MAX_COUNT as a runaway ring. CAL_TABLE and CAL_COUNT take the
+result of every finished attempt. The ring is disabled at the end of every
+attempt, pass or fail.
+
+Causes
+~~~~~~
+
+Every failed attempt reports its first failing check, in this order of
+detection:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Detected when
+   * - 1
+     - ring stopped
+     - no Gray change for STALL_LIMIT cycles while enabled, or a count below
+       the minimum
+   * - 2
+     - ring runaway
+     - a count above the maximum, or a step over two in one cycle
+   * - 3
+     - measurement glitch
+     - two counts of one code differ by more than GLITCH_TOL
+   * - 4
+     - SAR on a rail
+     - k is 0 or 63
+   * - 5
+     - bracket failed
+     - count(k) below TARGET - 1, count(k+1) above TARGET, or the final code
+       further than BRACKET_LIMIT from the target
+   * - 6
+     - replica drift
+     - the replica's code is more than DRIFT_BOUND from its calibrated code,
+       or at 0 or 63
+
+A failed attempt is answered by the fault manager with retry or give-up
+within 8 cycles. A retry starts a new attempt at once. After three retries
+(four failed attempts in a row) the line gives up: a phase line stays in
+coarse-only mode until it next passes, and the replica freezes tracking.
+
+Timing mode
+~~~~~~~~~~~
+
+Every phase starts in coarse-only mode. A phase enters fine mode when an
+attempt on its line passes, and its ring is off. It returns to coarse-only
+mode at its first failed attempt, at give-up, and at its second bad pulse in
+a row. Only a passing attempt restores fine mode. The mode is latched at each
+start, so a change never affects a pulse in progress.
+
+Replica tracking
+~~~~~~~~~~~~~~~~
+
+After the replica passes, it measures every window at its own code. Two
+consecutive windows at one code are compared. If they differ by more than
+GLITCH_TOL, a measurement glitch is raised against the replica and nothing is
+queued. If they agree and both are more than TRACK_THRESHOLD from the target
+on the same side, the replica code steps by one towards the target (a count
+above the target raises the code) and the same one-LSB delta is queued for
+every phase that is calibrated and in fine mode, shed or not. The first
+window after a step has no partner at its code. A drift past DRIFT_BOUND, or
+a code on a rail, raises replica drift.
+
+Trim hand-off
+~~~~~~~~~~~~~
+
+Queued deltas are applied one LSB at a time per phase, only in the cycle after
+that phase's pulse-done strobe, or in any cycle while the phase is not active.
+SAR trial codes and results are written to a phase line only while the phase
+is not active, or in coarse-only mode with no pulse in progress. For every
+phase in fine mode the trim therefore changes by at most one LSB at a time
+and never between a start and its pulse-done. A phase's line is *ready* when
+its ring is off, its synchronized end of pulse is low and it has no queued
+delta.
+
+A shed phase is recalibrated once its last pulse is done. If it is added back
+first, the attempt is aborted without a cause or a retry and the ring is
+stopped. If no attempt has failed since its last pass, the phase returns in
+fine mode with its last good trim plus the deltas queued since that pass.
+Otherwise it returns in coarse-only mode.
+
+Software calibration
+~~~~~~~~~~~~~~~~~~~~
+
+Writing CAL_CTRL with START set starts an attempt on each line in PHASES.
+With the rail in OFF every masked line is calibrated. With the rail on,
+masked phases that are active are skipped and shown in CAL_STATUS.SKIPPED,
+and the rest are calibrated. A line already calibrating is left alone.
+CAL_STATUS.BUSY shows the lines with an attempt in progress, and
+CAL_STATUS.DONE is high when no line is busy and at least one attempt has
+finished since reset.
+
+Current sense
+-------------
+
+Each sample set is corrected per phase as I(p) = ((sample - OFFSET) x GAIN)
+>>> 11, signed, in 0.1 A, through one pipelined multiplier. Each phase has a
+filter F(p) += (I(p) - F(p)) >>> FILTER per set. The total is the sum of F
+over the active phases and the average is the total times a constant table
+of 1/n. Each active phase's sharing integrator accumulates GAIN x (average -
+F(p)), and its balance correction, in fine LSBs, is the integrator >>> 12
+clamped to plus or minus CLAMP. A phase above the average gets a negative
+correction.
+
+A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
+which makes it not pickable from the next cycle. After COUNT consecutive sets
+over the limit the configured response is taken. The total is checked the
+same way against OC_TOTAL_CFG. A temperature sample above OT_CFG.LIMIT raises
+over-temperature, which clears when a sample falls below LIMIT minus
+HYSTERESIS.
+
+Telemetry holds the filtered per-phase and total currents and their peaks,
+the latest Vin sample and the temperature and its peak. TEL_PEAK_CLR sets
+every peak to the current value.
+
+Fault manager
+-------------
+
+Cause log
+~~~~~~~~~
+
+The cause log is a FIFO of 16 entries. Each entry holds a microsecond
+timestamp, the source (0 line, 1 phase, 2 rail), its index, the cause, the
+action taken (0 logged, 1 retry, 2 coarse-only, 3 tracking freeze, 4 latch,
+5 shutdown, 6 hiccup) and a repeat count. LOG_TIME and LOG_ENTRY show the
+oldest entry, and writing LOG_POP removes it. When the log is full a new entry
+is dropped, LOG_STATUS.DROPPED counts it (saturating at 255) and
+IRQ_STATUS.LOG_DROP sets, so the first cause survives. Every entry sets
+IRQ_STATUS.FAULT.
+
+Causes raised in one cycle are all logged, in this order: lines 0 to 8,
+phases 0 to 7, then rail causes.
+
+Bad pulses
+~~~~~~~~~~
+
+The first bad pulse of a phase is logged with cause 7 (missing) or 8 (early),
+action logged and repeat count 1. A second bad pulse in a row puts the phase
+in coarse-only mode and is logged with action coarse-only and repeat count 2.
+A good pulse ends the run.
+
+Protection
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Cause
+     - Response
+   * - Overvoltage
+     - 9
+     - OV_CFG.RESPONSE, default latch
+   * - Undervoltage, after power good
+     - 10
+     - UV_CFG.RESPONSE, default hiccup
+   * - Per-phase overcurrent, after COUNT sets
+     - 11
+     - OC_PHASE_CFG.RESPONSE, default hiccup
+   * - Total overcurrent, after COUNT sets
+     - 12
+     - OC_TOTAL_CFG.RESPONSE, default hiccup
+   * - Over-temperature
+     - 13
+     - OT_CFG.RESPONSE, default shutdown
+
+Latch goes to LATCHED. Shutdown goes to FAULT_OFF, which is left when the
+condition has cleared (for over-temperature, when the sample falls below
+LIMIT minus HYSTERESIS). Hiccup goes to HICCUP_WAIT. Log only writes the
+entry and changes nothing. A protection cause is logged once per response,
+with source rail and the action taken.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - APB write to a shadow register and that group's apply
+     - The apply copies the old shadow value, and the new value waits for the
+       next commit.
+   * - COMMIT while groups are pending
+     - Every group is pending again and applies at its next safe point.
+   * - IRQ_STATUS clear and a new event on the same bit
+     - The bit stays set.
+   * - LOG_POP and a new entry
+     - Both happen, and a full log accepts the new entry.
+   * - LOG_POP with the log empty
+     - No effect.
+   * - FAULT_CLEAR and a new protection response
+     - The response wins.
+   * - RAIL_EN cleared and a protection response
+     - OFF wins, except that a latch response still latches.
+   * - A trigger and a pending request
+     - One request, served by one start.
+   * - Several lines or phases raising causes
+     - Every cause is logged, in the order given under Cause log.
+   * - A queued delta and a pulse start on one phase
+     - The start wins and the delta waits for the next pulse-done.
+   * - CAL_CTRL.START on a line already calibrating
+     - The line's attempt continues.
+   * - VID_TARGET write during a slew
+     - The slew continues from the current code to the new target.
+   * - TEL_PEAK_CLR and a new sample
+     - The peak takes the new sample.
+
+Checks and faults not listed here have no shared resource, so their order is
+free.
