@@ -1,0 +1,113 @@
+# Team tool commands: synthesis lint, synthesis, layout and equivalence
+#
+# Included by the top-level Makefile, which sets TOP, RTL_LIST, PARAMS_full,
+# MRT_BUILD_ROOT and JOBS.
+
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+ELAB_DIR := $(MRT_BUILD_ROOT)/elab
+SYNTH_DIR := $(MRT_BUILD_ROOT)/synth
+PNR_DIR := $(MRT_BUILD_ROOT)/pnr
+EQUIV_DIR := $(MRT_BUILD_ROOT)/pnr/equiv
+TOOLS_DIR := $(CURDIR)/tools
+SDC_FILE := $(CURDIR)/syn/mrt_top.sdc
+LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
+
+# ASAP7 slow corner, regular threshold voltage; the first file sets the units
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+# Cells with no logic that the routed netlist holds
+LAYOUT_ONLY_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+  DECAPx10_ASAP7_75t_R
+
+define need_tool
+command -v $(1) > /dev/null || { echo "$(2): $(1) is not on PATH"; exit 1; }
+endef
+
+define need_flow
+[ -n "$(FLOW_HOME)" ] && [ -d "$(FLOW_HOME)/platforms/asap7" ] \
+  || { echo "$(1): FLOW_HOME does not point at OpenROAD-flow-scripts with the asap7 platform"; exit 1; }
+endef
+
+# Team tools that the checks in CI use
+.PHONY: tools-check
+tools-check:
+	@for tool in $(GATESYN); do \
+	  command -v $$tool > /dev/null || { echo "tools: ERROR: $$tool is not on PATH"; exit 1; }; \
+	  echo "tools: $$($$tool --version | head -n 1)"; \
+	done
+
+# Synthesis lint: latches, loops, undriven and multiply driven nets
+elab:
+	@$(call need_tool,$(GATESYN),elab)
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab: gatesyn lint, full build"
+	@$(GATESYN) lint --top $(TOP) $(addprefix -G ,$(PARAMS_full)) --rules chip --no-latches \
+	  --lists $(ELAB_DIR)/ -F $(RTL_LIST) > $(ELAB_DIR)/lint.log 2>&1 \
+	  || { cat $(ELAB_DIR)/lint.log; echo "elab: FAILED"; exit 1; }
+	@grep -E '^(Warning|ERROR)' $(ELAB_DIR)/lint.log || true
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+
+# Synthesis of the full build at the slow corner
+synth:
+	@$(call need_tool,$(GATESYN),synth)
+	@$(call need_flow,synth)
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: gatesyn, full build, ASAP7 slow corner"
+	@MRT_STAGE=synth $(GATESYN) $(TOOLS_DIR)/synth.tcl $(TOP) $(RTL_LIST) $(SDC_FILE) \
+	  $(SYNTH_DIR) $(JOBS) $(SLOW_LIBS) > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(SYNTH_DIR)/synth.log; echo "synth: FAILED"; exit 1; }
+	@grep -E '^(Warning|Note: \[FLOW-04)' $(SYNTH_DIR)/synth.log || true
+	@cat $(SYNTH_DIR)/summary.txt
+
+# Place and route under OpenROAD-flow-scripts, from the synthesized netlist
+pnr: synth
+	@$(call need_tool,$(LAYPNR),pnr)
+	@$(call need_tool,$(EQCHECK),pnr)
+	@echo "pnr: laypnr, ASAP7, slow and fast corners"
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(LAYOUT_CONFIG) WORK_HOME=$(PNR_DIR) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	  SYNTH_NETLIST_FILES=$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(JOBS) \
+	  > $(PNR_DIR).log 2>&1 \
+	  || { tail -n 60 $(PNR_DIR).log; echo "pnr: FAILED, see $(PNR_DIR).log"; exit 1; }
+	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/logs/asap7/$(TOP)/base
+	@echo "pnr: equivalence of the routed netlist and the RTL"
+	@rm -rf $(EQUIV_DIR)
+	@mkdir -p $(EQUIV_DIR)/in
+	@$(GATESYN) ref --top $(TOP) $(addprefix -G ,$(PARAMS_full)) --ignore-assertions \
+	  --findings $(EQUIV_DIR)/in/ref.found -o $(EQUIV_DIR)/in/ref.v -F $(RTL_LIST) \
+	  > $(EQUIV_DIR)/ref.log 2>&1 \
+	  || { cat $(EQUIV_DIR)/ref.log; echo "pnr: reference FAILED"; exit 1; }
+	@cp $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v $(EQUIV_DIR)/in/routed.v
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files: [$$(echo $(SLOW_LIBS) | sed 's/ /, /g')]"; \
+	  echo "ignored_cells: [$$(echo $(LAYOUT_ONLY_CELLS) | sed 's/ /, /g')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "control_rule: off"; \
+	  echo "clock: ['clk_i', $$(for i in 0 1 2 3 4 5 6 7 8; do printf "'dl_ring_clk_i[%d]', " $$i; done | sed 's/, $$//')]"; \
+	  echo "budget_wall_s: 3600"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > $(EQUIV_DIR)/job.yaml
+	@cd $(EQUIV_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1 \
+	  || { tail -n 40 run.log; echo "pnr: equivalence FAILED (see $(EQUIV_DIR))"; exit 1; }
+	@tail -n 5 $(EQUIV_DIR)/run.log
+	@echo "pnr: routed netlist proved equal to the RTL"
