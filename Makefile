@@ -1,0 +1,136 @@
+# Murter-COT build and test
+#
+# Every tool reads the RTL through one file list, $(MRT_RTL_ROOT)/mrt.f, given
+# with -F so that its paths count from its own folder. MRT_RTL_ROOT is rtl/ by
+# default; point it at a copy of rtl/ to build that copy instead, as the mutant
+# runner does. MRT_BUILD_ROOT is the folder for everything that is built. Both
+# are exported, and test commands and testbench build scripts must take the RTL
+# and their build folder from them (read $MRT_RTL_ROOT/mrt.f with -F, build
+# below $MRT_BUILD_ROOT).
+#
+# The commands of the synthesis, layout and equivalence tools live in
+# tools/tools.mk; tools/README.rst says which tool runs each step.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+MAKEFLAGS += --no-builtin-rules
+
+export MRT_RTL_ROOT ?= $(CURDIR)/rtl
+export MRT_BUILD_ROOT ?= $(CURDIR)/build
+
+TOP := mrt_top
+RTL_LIST := $(MRT_RTL_ROOT)/mrt.f
+JOBS ?= $(shell nproc)
+
+# Shipped builds and their top-level parameters
+BUILDS := full no_tracking no_shedding neither
+PARAMS_full := ENABLE_TRACKING=1 ENABLE_SHEDDING=1
+PARAMS_no_tracking := ENABLE_TRACKING=0 ENABLE_SHEDDING=1
+PARAMS_no_shedding := ENABLE_TRACKING=1 ENABLE_SHEDDING=0
+PARAMS_neither := ENABLE_TRACKING=0 ENABLE_SHEDDING=0
+
+# Test lists: top-level tests, then one list for each unit testbench
+TEST_LISTS := dv/tests/tests.txt $(sort $(wildcard dv/tb/*/tests.txt))
+KNOWN_ISSUES := dv/tests/known_issues.txt
+RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
+
+LINT_DIR := $(MRT_BUILD_ROOT)/lint
+COVERAGE_DIR := $(MRT_BUILD_ROOT)/coverage
+FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+COVERAGE_MIN := 90
+
+.PHONY: help lint elab test synth pnr formal coverage mutants clean
+
+help:
+	@echo "make lint       Verilator -Wall and slang on the four shipped builds"
+	@echo "make elab       synthesis lint of the full build: no latch, loop, undriven or multiply driven net"
+	@echo "make test       unit and top-level tests (make test TESTS='a b' runs some)"
+	@echo "make coverage   tests with line and branch coverage, $(COVERAGE_MIN)% or more"
+	@echo "make formal     SymbiYosys proofs in dv/formal/"
+	@echo "make mutants    the mutant table (make mutants UNITS='cal ontime' runs some units)"
+	@echo "make synth      synthesis of the full build against the ASAP7 slow corner"
+	@echo "make pnr        place and route, then equivalence of the routed netlist"
+
+# Lint
+
+LINT_RUNS := $(foreach build,$(BUILDS),verilator-$(build) slang-$(build))
+
+lint: $(addprefix lint-,$(LINT_RUNS))
+	@echo "lint: $(words $(LINT_RUNS)) runs clean"
+
+lint-verilator-%:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: verilator, $* build"
+	@verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) \
+	  $(CURDIR)/lint/verilator.vlt -F $(RTL_LIST) > $(LINT_DIR)/verilator-$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator-$*.log; echo "lint: verilator, $* build FAILED"; exit 1; }
+	@echo "lint: verilator, $* build clean"
+
+lint-slang-%:
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: slang, $* build"
+	@slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -Wextra -Werror \
+	  -F $(RTL_LIST) > $(LINT_DIR)/slang-$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang-$*.log; echo "lint: slang, $* build FAILED"; exit 1; }
+	@echo "lint: slang, $* build clean"
+
+# Tests
+
+test:
+	@$(RUN_TESTS) $(addprefix --only ,$(TESTS)) $(TEST_LISTS)
+
+# Each test writes its coverage data to $MRT_COVERAGE_DIR/<test>.dat when
+# MRT_COVERAGE is 1. The coverage build goes to a folder of its own.
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is not on PATH"; exit 1; }
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)/data
+	@echo "coverage: running the tests with coverage"
+	@MRT_COVERAGE=1 MRT_COVERAGE_DIR=$(COVERAGE_DIR)/data MRT_BUILD_ROOT=$(COVERAGE_DIR)/build \
+	  $(RUN_TESTS) --log-dir $(COVERAGE_DIR)/tests $(TEST_LISTS)
+	@shopt -s nullglob; data=($(COVERAGE_DIR)/data/*.dat); \
+	if [ $${#data[@]} -eq 0 ]; then \
+	  echo "coverage: FAILED, no test wrote coverage data to $(COVERAGE_DIR)/data"; exit 1; \
+	fi; \
+	echo "coverage: merging $${#data[@]} data files"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}"; \
+	verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat; \
+	verilator_coverage --report summary $(COVERAGE_DIR)/merged.dat | tee $(COVERAGE_DIR)/summary.txt
+	@awk -v min=$(COVERAGE_MIN) ' \
+	  $$1 == "line" || $$1 == "branch" { pct = $$3; sub(/%/, "", pct); seen[$$1] = 1; \
+	    if (pct + 0 < min) { print "coverage: " $$1 " " pct "% is under " min "%"; bad = 1 } } \
+	  END { if (!seen["line"] || !seen["branch"]) { print "coverage: FAILED, the summary has no line or branch figure"; exit 1 } \
+	        if (bad) { print "coverage: FAILED"; exit 1 } print "coverage: line and branch coverage reached " min "%" }' \
+	  $(COVERAGE_DIR)/summary.txt
+
+# Formal
+
+formal:
+	@if [ -z "$(FORMAL_JOBS)" ]; then \
+	  echo "formal: FAILED, there is no proof to run yet (no .sby file in dv/formal/)"; exit 1; \
+	fi
+	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@fail=0; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal: $$name"; \
+	  if sby -f -d $(FORMAL_DIR)/$$name $$job > $(FORMAL_DIR)/$$name.log 2>&1; then \
+	    echo "formal: $$name PASS"; \
+	  else \
+	    tail -n 20 $(FORMAL_DIR)/$$name.log; echo "formal: $$name FAIL"; fail=1; \
+	  fi; \
+	done; \
+	[ $$fail -eq 0 ] || { echo "formal: FAILED"; exit 1; }; \
+	echo "formal: all proofs passed"
+
+# Mutants
+
+mutants:
+	@dv/mutants/run.sh $(UNITS)
+
+clean:
+	rm -rf build
+
+include tools/tools.mk

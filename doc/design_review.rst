@@ -1,0 +1,161 @@
+Design review
+=============
+
+The architecture plan was reviewed before any design work began. The reviewers
+had no part in writing it and were given only the requirements and the plan.
+They worked concrete operating cases through the plan step by step, with
+operations meeting on the same state, errors and resets in mid-operation and
+mode changes among them, recomputed its budgets, and reported only the faults
+that they could show with a failing case. Each fault was fixed in the plan
+before the RTL was written. A second review of the corrected plan found five
+further cases (R11 to R15), which were fixed in the same way. The table below
+gives each failing case, its severity, the fix and the test or run that covers
+it. Covering tests marked planned are not yet in the test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 30 12
+
+   * - Id
+     - Case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - At 0.80 V from 12 V and about 593 kHz the on-time is 44 cycles plus tap
+       15. End-of-pulse then arrives after the clock edge that follows the
+       launch edge, so the two-flop synchronizer shows it only three edges
+       after launch. A verdict two edges after launch calls it missing on every
+       pulse, and a healthy phase falls back to coarse-only timing.
+     - high
+     - The pulse flop still clears two cycles after launch. A sticky flag set
+       from the synchronizer is judged four cycles after launch, when
+       pulse-done is strobed. The minimum off-time floor covers this wait, and
+       the delay-line model includes insertion delay.
+     - planned: eop_late_tap
+   * - R2
+     - A line that stops with end-of-pulse high gives only early events, never
+       a missing one, so its phase never falls back and runs up to 15 taps
+       short. A line that stops just after a good pulse reaches a third bad
+       verdict only after more than three switching periods.
+     - high
+     - Early and missing end-of-pulse are both bad pulses. The second bad
+       pulse in a row puts the phase in coarse-only mode, within two periods
+       plus a few cycles. Pulse-done never waits for the line, and a run of bad
+       pulses is logged once with a repeat count.
+     - planned: ring_stop_fallback
+   * - R3
+     - Phase 3 is over its current limit when the trigger comes, so its start
+       is skipped. Without an on-time the ramp does not rise, no new crossing
+       occurs, and no phase starts again until undervoltage.
+     - high
+     - A trigger is a pending request that only an actual start clears, and it
+       passes to the next eligible phase in rotation. Eligibility (ready,
+       minimum off-time, overcurrent) is registered.
+     - planned: oc_phase_trigger
+   * - R4
+     - With retries aligned to measurement windows, a runaway ring gives up
+       after up to 51.2 µs, a SAR that ends on a rail after about 246 µs and a
+       failed bracket after about 369 µs. The rail waits for all of this before
+       soft-start, so a load step at 300 µs lands before power good.
+     - high
+     - Every phase starts in coarse-only mode and enters fine mode only after
+       a passing attempt. A ring health check of 256 cycles (stall, count
+       range, steps of more than two per cycle) retries at once. Soft-start
+       begins after the first attempt of every line, and later retries run in
+       the background.
+     - planned: startup_cal_fail
+   * - R5
+     - A replica window reads the target plus 40 after one that read the target
+       plus 10 at the same code. Tracking steps and queues deltas for every
+       phase in the same gap in which the glitch check fires. After a step the
+       first window has no partner at its code, so a glitch there is never
+       compared.
+     - medium
+     - The replica steps only after two windows at one code agree within 4
+       counts and both are past the tracking threshold. A pair that disagrees
+       raises a measurement glitch and queues nothing.
+     - planned: replica_glitch
+   * - R6
+     - Phase 7 is shed and recalibrating when a load step adds it back under
+       boost. It starts at once while its ring and trial trim are still on the
+       line, and the trim changes in mid-pulse.
+     - high
+     - The calibration engine reports a ready flag per line (ring off, line
+       output idle through its synchronizer, trim written). The sequencer makes
+       an added phase eligible only when it is ready.
+     - planned: add_during_recal
+   * - R7
+     - A line whose boundary code reads 2047 or 2048 from window to window
+       fails a strict bracket about a third of the time, so about 0.75% of
+       clean startups leave a healthy line in coarse-only mode.
+     - high
+     - The bracket allows one count: count(k) at least the target minus one,
+       and count(k+1) at most the target.
+     - planned: bracket_boundary
+   * - R8
+     - With eight phases, 12 V in and 1.50 V out, exactly one phase is always
+       on, the emulated ripple is flat and noise sets the triggers. Near 1.52 V
+       a single trigger cannot lift the ramp back above the PID output.
+     - high
+     - A second ramp term restarts at each trigger and falls at a programmed,
+       bounded slope, specified bit-exactly.
+     - planned: duty_multiple
+   * - R9
+     - At the edge where the pulse flop clears, pulse and armed fall together.
+       If armed falls first, ``pwm`` is high for the skew after the pulse has
+       ended.
+     - medium
+     - Armed falls only at pulse-done, after the pulse flop.
+     - planned: pulse_gate_armed, and a check that the gate is one cell in the
+       synthesized netlist
+   * - R10
+     - Summing Kp·e and Ki·e with the integrator and Kd·Δe takes two chained
+       32-bit adds (2.2 ns), and the Δe subtraction sits in front of the 1.5 ns
+       multiply, so two PID stages do not fit in 2.5 ns.
+     - medium
+     - Kd·e(n−1) is stored, and the terms are reduced by a carry-save tree into
+       one add. Seven stages remain.
+     - planned: synthesis at 400 MHz with positive slack, and
+       adc_to_pwm_latency
+   * - R11
+     - The rail restarts while the output still holds 0.6 V. Soft-start begins
+       at a reference of 0 V, the error clips at −256 mV, and overvoltage fires
+       and latches.
+     - high
+     - During soft-start the power stages stay disabled, the integrator is held
+       and relative overvoltage is masked until the rising reference meets the
+       output (the error is no longer negative) or the ramp ends.
+     - planned: restart_precharged
+   * - R12
+     - A SAR always ends with count(k) at or above the target and count(k+1)
+       below it, whatever the trim curve. A faulty code 32 that reads 2260
+       instead of 1873 gives k = 32, the bracket passes, and code 33 is chosen
+       with taps 11% slow (1.65 LSB at tap 15).
+     - high
+     - The bracket also fails when the chosen code's count is further from the
+       target than a programmable limit, 24 counts by default.
+     - planned: trim_nonmono_bracket
+   * - R13
+     - A phase that is added back during a retry returns a failed line to fine
+       mode.
+     - high
+     - A phase goes coarse-only at its first failed attempt, and only a passing
+       attempt restores fine mode. An abort restores the last good trim only if
+       no attempt has failed since the last pass.
+     - planned: add_during_retry
+   * - R14
+     - The line's insertion delay alone is larger than the on-time error limit.
+     - high
+     - A per-line insertion offset, a register in fine LSBs, is subtracted from
+       Ton before Ton is split into count and tap. The measured pulse width is
+       scored.
+     - planned: insertion_offset
+   * - R15
+     - A phase that stays shed after its recalibration misses the tracking
+       deltas.
+     - medium
+     - Deltas are queued for every calibrated phase in fine mode, shed phases
+       included, and applied before the phase is reported ready. After a
+       passing recalibration only the deltas since that calibration count.
+     - planned: shed_tracking_deltas

@@ -1,0 +1,140 @@
+#!/usr/bin/env bash
+# Murter-COT mutant runner
+#
+# Usage: dv/mutants/run.sh [UNIT...]
+#
+# Runs every open row of mutants.tsv (or those of the units named): copies rtl/
+# to build/mutants/<id>/rtl, applies the row's change there and runs the row's
+# test against the copy, with MRT_RTL_ROOT and MRT_BUILD_ROOT pointing into
+# build/mutants/<id>/. A mutant is killed only if the test fails by its own
+# checks, that is its log holds a line that begins with "TEST FAILED" (the
+# cycle watchdog reports so too) or an assertion failure. A build error, a
+# crash without such a line or a wall-clock time-out kills nothing and is
+# reported apart. MUTANT_JOBS mutants run at once.
+
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/mutants.tsv
+work=$root/build/mutants
+jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+kill_pattern='^TEST FAILED|Assertion failed'
+
+# Run one mutant and write its verdict
+run_one() {
+  local id=$1 row unit file line old new test_name kind status dir
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line old new test_name kind status <<< "$row"
+  dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$dir/rtl"
+
+  # Check that the line still holds the old text
+  local now
+  now=$(sed -n "${line}p" "$dir/rtl/$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  if [ "$now" != "$old" ]; then
+    printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
+    return
+  fi
+
+  # Apply the change, keeping the indentation
+  NEW=$new awk -v n="$line" 'NR == n { match($0, /^[[:space:]]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$dir/rtl/$file" > "$dir/mutated.sv"
+  mv "$dir/mutated.sv" "$dir/rtl/$file"
+  diff -u "$root/rtl/$file" "$dir/rtl/$file" > "$dir/change.diff" || true
+
+  # Run the test against the copy
+  local lists=("$root/dv/tests/tests.txt")
+  shopt -s nullglob
+  lists+=("$root"/dv/tb/*/tests.txt)
+  shopt -u nullglob
+  MRT_RTL_ROOT=$dir/rtl MRT_BUILD_ROOT=$dir/build \
+    python3 "$root/dv/run_tests.py" --jobs 1 --only "$test_name" \
+    --log-dir "$dir/tests" --results "$dir/results.tsv" "${lists[@]}" > "$dir/run.log" 2>&1 || true
+
+  local result=""
+  [ -f "$dir/results.tsv" ] && result=$(awk -F'\t' -v t="$test_name" '$1 == t { print $2 }' "$dir/results.tsv")
+  case $result in
+    PASS)
+      printf '%s\tsurvived\t%s passed\n' "$id" "$test_name" > "$dir/verdict" ;;
+    FAIL)
+      if grep -Eq "$kill_pattern" "$dir/tests/$test_name.log"; then
+        printf '%s\tkilled\tby %s\n' "$id" "$test_name" > "$dir/verdict"
+      else
+        printf '%s\terror\t%s failed without a check failing (see %s)\n' "$id" "$test_name" "$dir/tests/$test_name.log" > "$dir/verdict"
+      fi ;;
+    TIMEOUT)
+      printf '%s\ttimeout\t%s ran past its time-out\n' "$id" "$test_name" > "$dir/verdict" ;;
+    BUILD)
+      printf '%s\tno-build\tthe build of %s failed (see %s)\n' "$id" "$test_name" "$dir/tests" > "$dir/verdict" ;;
+    *)
+      printf '%s\terror\tthe runner gave no result (see %s)\n' "$id" "$dir/run.log" > "$dir/verdict" ;;
+  esac
+}
+
+if [ "${1:-}" = "--one" ]; then
+  run_one "$2"
+  cat "$work/$2/verdict"
+  exit 0
+fi
+
+[ -f "$table" ] || { echo "mutants: $table is missing"; echo "TEST FAILED: no mutant table"; exit 1; }
+units=("$@")
+
+# Pick the rows
+rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$table")
+if [ ${#units[@]} -gt 0 ]; then
+  rows=$(printf '%s\n' "$rows" | awk -F'\t' -v list="${units[*]}" 'BEGIN { n = split(list, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1 } ($2 in want)')
+fi
+if [ -z "$rows" ]; then
+  echo "mutants: FAILED, the table holds no mutant${units:+ of ${units[*]}} yet (draw them with dv/mutants/draw.sh)"
+  echo "TEST FAILED: no mutants"
+  exit 1
+fi
+
+# Check the waivers across the whole table
+bad=0
+waived=$(awk -F'\t' '!/^#/ && $1 != "id" && $9 ~ /^waived/' "$table" | wc -l)
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived rows are waived, two at most are allowed"
+  bad=1
+fi
+while IFS=$'\t' read -r id _ _ _ _ _ _ _ status; do
+  case $status in
+    open) ;;
+    waived:?*|equivalent:?*) ;;
+    *) echo "mutants: $id has status '$status'; use open, 'waived: <reason>' or 'equivalent: <proof>'"; bad=1 ;;
+  esac
+done <<< "$rows"
+
+open_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 == "open" { print $1 }')
+closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 != "open"' | wc -l)
+total=$(printf '%s\n' "$rows" | wc -l)
+echo "mutants: $total rows, $closed waived or proved equivalent, running the others $jobs at a time"
+mkdir -p "$work"
+
+# Run the open rows
+if [ -n "$open_ids" ]; then
+  printf '%s\n' "$open_ids" | xargs -P "$jobs" -I{} bash "$0" --one {} | while IFS=$'\t' read -r id verdict detail; do
+    printf 'mutants: %-6s %-9s %s\n' "$id" "$verdict" "$detail"
+  done
+fi
+
+# Summary
+: > "$work/results.tsv"
+for id in $open_ids; do
+  cat "$work/$id/verdict" >> "$work/results.tsv"
+done
+summary=$(awk -F'\t' '{ n[$2]++ } END { for (v in n) printf "%s %d, ", v, n[v] }' "$work/results.tsv" | sed 's/, $//')
+echo "mutants: ${summary:-nothing run}; $closed closed"
+if awk -F'\t' '$2 != "killed" { found = 1 } END { exit !found }' "$work/results.tsv"; then
+  bad=1
+  echo "mutants: every open mutant must be killed; a survivor needs a new test or a proof of equivalence, and a row that does not build or whose line is gone leaves the table"
+fi
+if [ $bad -ne 0 ]; then
+  echo "TEST FAILED: mutants"
+  exit 1
+fi
+echo "TEST PASSED"

@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""Murter-COT test runner.
+
+A test list has one line for each test: its name, an optional time-out in
+seconds as timeout=N, and the shell command that runs it from the top of the
+repository. Lines named "build" are build steps: they run first, one at a time
+and in list order, and when one fails every test of that list fails. Blank
+lines and lines that begin with # are passed over.
+
+A test passes only if its command exits with 0 and its log holds a line that
+reads exactly "TEST PASSED". A line that begins with "TEST FAILED", or a
+command still running at its time-out, fails it. Tests named in the known-issue
+list (name, then the reason) run as usual but are counted apart and never fail
+the run.
+
+Every command gets MRT_RTL_ROOT, MRT_BUILD_ROOT, MRT_TEST_NAME and
+MRT_TEST_LOG in its environment.
+"""
+
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PASS_LINE = "TEST PASSED"
+FAIL_PREFIX = "TEST FAILED"
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.+-]+$")
+
+
+class Entry:
+    def __init__(self, name, command, timeout, source, line):
+        self.name = name
+        self.command = command
+        self.timeout = timeout
+        self.source = source
+        self.line = line
+
+
+def parse_list(path, default_timeout):
+    builds, tests = [], []
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            raise SystemExit(f"{path}:{number}: a test needs a name and a command")
+        name, rest = words
+        timeout = default_timeout
+        match = re.match(r"timeout=(\d+)\s+(.*)$", rest)
+        if match:
+            timeout = int(match.group(1))
+            rest = match.group(2)
+        if not NAME_PATTERN.match(name):
+            raise SystemExit(f"{path}:{number}: bad test name {name!r}")
+        entry = Entry(name, rest, timeout, path, number)
+        (builds if name == "build" else tests).append(entry)
+    return builds, tests
+
+
+def parse_known(path):
+    known = {}
+    if path is None or not path.exists():
+        return known
+    for raw in path.read_text().splitlines():
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 1)
+        known[words[0]] = words[1] if len(words) > 1 else ""
+    return known
+
+
+def run_command(entry, log_path, env):
+    """Run one command into its log; return (exit code or None, seconds)."""
+    env = dict(env, MRT_TEST_NAME=entry.name, MRT_TEST_LOG=str(log_path))
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(f"# {entry.source}:{entry.line}: {entry.command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            ["bash", "-c", entry.command], cwd=ROOT, env=env,
+            stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
+            start_new_session=True)
+        try:
+            code = process.wait(timeout=entry.timeout)
+        except subprocess.TimeoutExpired:
+            for sig, grace in ((signal.SIGTERM, 5), (signal.SIGKILL, 5)):
+                try:
+                    os.killpg(process.pid, sig)
+                except ProcessLookupError:
+                    break
+                try:
+                    process.wait(timeout=grace)
+                    break
+                except subprocess.TimeoutExpired:
+                    continue
+            code = None
+    seconds = time.monotonic() - start
+    if code is None:
+        with open(log_path, "a") as log:
+            log.write(f"\nrunner: wall-clock time-out after {entry.timeout} s\n")
+    return code, seconds
+
+
+def judge(code, log_path):
+    """Return the status of a finished test and a short reason."""
+    if code is None:
+        return "TIMEOUT", "wall-clock time-out"
+    lines = [line.rstrip("\n") for line in
+             open(log_path, errors="replace").readlines()]
+    if any(line.startswith(FAIL_PREFIX) for line in lines):
+        return "FAIL", "the test reported TEST FAILED"
+    if code != 0:
+        return "FAIL", f"exit code {code}"
+    if not any(line.strip() == PASS_LINE for line in lines):
+        return "FAIL", f"no {PASS_LINE} line"
+    return "PASS", ""
+
+
+def tail(path, count=25):
+    lines = open(path, errors="replace").read().splitlines()
+    return "\n".join("    " + line for line in lines[-count:])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("lists", nargs="+", type=Path, help="test list files")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=1200,
+                        help="default wall-clock time-out of a test, seconds")
+    parser.add_argument("--known-issues", type=Path)
+    parser.add_argument("--only", action="append", default=[],
+                        help="run only this test (repeatable)")
+    parser.add_argument("--log-dir", type=Path)
+    parser.add_argument("--results", type=Path,
+                        help="write name, status, exit code and seconds here")
+    args = parser.parse_args()
+
+    env = dict(os.environ)
+    env.setdefault("MRT_RTL_ROOT", str(ROOT / "rtl"))
+    env.setdefault("MRT_BUILD_ROOT", str(ROOT / "build"))
+    Path(env["MRT_BUILD_ROOT"]).mkdir(parents=True, exist_ok=True)
+    log_dir = args.log_dir or Path(env["MRT_BUILD_ROOT"]) / "tests"
+    log_dir = log_dir if log_dir.is_absolute() else ROOT / log_dir
+    log_dir.mkdir(parents=True, exist_ok=True)
+    known = parse_known(args.known_issues)
+
+    # Read the lists and pick the tests
+    plan = []
+    seen = {}
+    for path in args.lists:
+        if not path.exists():
+            print(f"runner: test list {path} is missing")
+            return 1
+        builds, tests = parse_list(path, args.timeout)
+        for test in tests:
+            if test.name in seen:
+                print(f"runner: test {test.name} is named in {seen[test.name]} "
+                      f"and {path}")
+                return 1
+            seen[test.name] = path
+        if args.only:
+            tests = [test for test in tests if test.name in args.only]
+        if tests:
+            plan.append((path, builds, tests))
+    missing = sorted(set(args.only) - set(seen))
+    if missing:
+        print(f"runner: no such test: {' '.join(missing)}")
+        return 1
+
+    total = sum(len(tests) for _, _, tests in plan)
+    print(f"runner: {total} tests from {len(plan)} lists, {args.jobs} at a time,"
+          f" logs in {log_dir}")
+    sys.stdout.flush()
+
+    results = {}
+    lock = threading.Lock()
+
+    def report(test, status, reason, code, seconds, log_path):
+        is_known = test.name in known
+        shown = status
+        if is_known:
+            shown = "KNOWN-FAIL" if status != "PASS" else "KNOWN-PASS"
+        with lock:
+            results[test.name] = (status, code, seconds, is_known)
+            note = f" ({reason})" if reason else ""
+            print(f"{shown:10} {test.name}  {seconds:.1f} s{note}")
+            if status != "PASS" and not is_known:
+                print(f"    log: {log_path}")
+                if status != "BUILD":
+                    print(tail(log_path))
+            sys.stdout.flush()
+
+    # Build steps, list by list
+    runnable = []
+    for path, builds, tests in plan:
+        failed_build = None
+        for number, build in enumerate(builds, start=1):
+            slug = re.sub(r"[^A-Za-z0-9]+", "_", list_name(path))
+            log_path = log_dir / f"build-{slug}-{number}.log"
+            print(f"{'BUILD':10} {build.command}")
+            sys.stdout.flush()
+            code, seconds = run_command(build, log_path, env)
+            status, reason = judge_build(code)
+            if status != "PASS":
+                print(f"{'BUILD-FAIL':10} {build.command}  {seconds:.1f} s ({reason})")
+                print(f"    log: {log_path}")
+                print(tail(log_path))
+                failed_build = log_path
+                break
+        if failed_build:
+            for test in tests:
+                report(test, "BUILD", "its list's build failed", None, 0.0, failed_build)
+        else:
+            runnable.extend(tests)
+
+    # Tests, in parallel
+    def run_one(test):
+        log_path = log_dir / f"{test.name}.log"
+        code, seconds = run_command(test, log_path, env)
+        status, reason = judge(code, log_path)
+        report(test, status, reason, code, seconds, log_path)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(run_one, runnable))
+
+    if args.results:
+        with open(args.results, "w") as out:
+            for name, (status, code, seconds, _) in sorted(results.items()):
+                out.write(f"{name}\t{status}\t{'' if code is None else code}\t{seconds:.1f}\n")
+
+    # Summary
+    passed = sorted(n for n, r in results.items() if not r[3] and r[0] == "PASS")
+    failed = sorted(n for n, r in results.items() if not r[3] and r[0] != "PASS")
+    known_failed = sorted(n for n, r in results.items() if r[3] and r[0] != "PASS")
+    known_passed = sorted(n for n, r in results.items() if r[3] and r[0] == "PASS")
+    print()
+    for name in failed:
+        print(f"failed: {name} ({results[name][0]})")
+    for name in known_failed:
+        print(f"known issue, still failing: {name} ({known[name]})")
+    for name in known_passed:
+        print(f"known issue, now passing: {name} (take it off {args.known_issues})")
+    if known_failed or known_passed:
+        print(f"{len(known_failed) + len(known_passed)} known issues: "
+              f"{len(known_failed)} failed, {len(known_passed)} passed")
+    if not results:
+        print("runner: no test ran")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed or not results else 0
+
+
+def list_name(path):
+    folder = path.resolve().parent
+    try:
+        return str(folder.relative_to(ROOT))
+    except ValueError:
+        return str(folder)
+
+
+def judge_build(code):
+    if code is None:
+        return "TIMEOUT", "wall-clock time-out"
+    if code != 0:
+        return "FAIL", f"exit code {code}"
+    return "PASS", ""
+
+
+if __name__ == "__main__":
+    sys.exit(main())
