@@ -41,7 +41,7 @@ FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
 
-.PHONY: help lint elab test synth pnr formal coverage mutants clean
+.PHONY: help lint lint-waivers elab test synth pnr formal coverage mutants clean
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the four shipped builds"
@@ -57,8 +57,14 @@ help:
 
 LINT_RUNS := $(foreach build,$(BUILDS),verilator-$(build) slang-$(build))
 
-lint: $(addprefix lint-,$(LINT_RUNS))
+lint: lint-waivers $(addprefix lint-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) runs clean"
+
+# Each waiver must have a comment line, its reason, right above it
+lint-waivers:
+	@awk '/^[[:space:]]*lint_off/ && prev !~ /^[[:space:]]*\/\// { print "lint: " FILENAME ":" FNR ": waiver without a reason above it"; bad = 1 } \
+	  { prev = $$0 } END { exit bad }' lint/verilator.vlt
+	@echo "lint: every waiver in lint/verilator.vlt has a reason"
 
 lint-verilator-%:
 	@mkdir -p $(LINT_DIR)

@@ -10,7 +10,11 @@
 # checks, that is its log holds a line that begins with "TEST FAILED" (the
 # cycle watchdog reports so too) or an assertion failure. A build error, a
 # crash without such a line or a wall-clock time-out kills nothing and is
-# reported apart. MUTANT_JOBS mutants run at once.
+# reported apart. MUTANT_JOBS mutants run at once. The script ends with a
+# TEST PASSED or TEST FAILED line, so a unit's share of the table joins CI as
+# one line of its test list, for example:
+#
+#   mutants_cal timeout=3600 dv/mutants/run.sh cal
 
 set -euo pipefail
 
@@ -82,6 +86,14 @@ fi
 
 [ -f "$table" ] || { echo "mutants: $table is missing"; echo "TEST FAILED: no mutant table"; exit 1; }
 units=("$@")
+
+# Refuse a table with changes that are not committed
+if git -C "$root" rev-parse --is-inside-work-tree > /dev/null 2>&1 \
+  && [ -n "$(git -C "$root" status --porcelain -- "$table")" ]; then
+  echo "mutants: FAILED, commit dv/mutants/mutants.tsv before running it"
+  echo "TEST FAILED: mutant table not committed"
+  exit 1
+fi
 
 # Pick the rows
 rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$table")
