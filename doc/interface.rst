@@ -110,7 +110,8 @@ Ports
    * - ``adc_err_valid_i``
      - in
      - 1
-     - One cycle per error sample, nominally every 16 cycles (25 MSPS)
+     - One cycle per error sample, nominally every 16 cycles (25 MSPS), never
+       in two consecutive cycles
    * - ``adc_err_sample_i``
      - in
      - 10
@@ -118,7 +119,8 @@ Ports
    * - ``isns_valid_i``
      - in
      - 1
-     - One cycle per current-sense set, nominally every 32 cycles (12.5 MSPS)
+     - One cycle per current-sense set, nominally every 32 cycles (12.5 MSPS).
+       A set less than 27 cycles after the last accepted one is ignored.
    * - ``isns_sample_i``
      - in
      - 8 x 10
@@ -126,7 +128,7 @@ Ports
    * - ``vin_valid_i``, ``vin_sample_i``
      - in
      - 1, 12
-     - Input voltage, unsigned, 4 mV per LSB
+     - Input voltage, unsigned, 4 mV per LSB, samples at least 6 cycles apart
    * - ``temp_valid_i``, ``temp_sample_i``
      - in
      - 1, 12
@@ -229,8 +231,8 @@ pending, and ``IRQ_STATUS.COMMIT_DONE`` sets when the last one applies.
        not in SOFTSTART or REGULATE
    * - Current sense
      - ISNS_CAL[0..7], SHARE_CFG
-     - a cycle with ``isns_valid_i`` high, or the rail not in SOFTSTART or
-       REGULATE
+     - a cycle with ``isns_valid_i`` high and no set in flight, or no active
+       phase and no set in flight
    * - Limits
      - OV_CFG, UV_CFG, OC_PHASE_CFG, OC_TOTAL_CFG, OT_CFG, HICCUP_CFG,
        SHED_CFG, SHED_DWELL
@@ -616,11 +618,13 @@ Power good (``pgood_o`` and ``STATUS.PGOOD``) is high exactly while the rail is
 in REGULATE. Disabled stages have ``ps_en_o`` low and ``ps_pwm_o`` low, and a
 pulse in progress is cut at the next edge when the stages are disabled.
 
-The microsecond tick is one cycle in every TICK_DIV + 1. In SOFTSTART the code
-starts at 0 and becomes min(code + SS_STEP, VBOOT) at each tick. In REGULATE
-the code becomes min(code + SLEW_STEP, target) or max(code - SLEW_STEP,
-target) at each tick, and ``REF_STATUS.RAMPING`` is high while the code
-differs from VID_TARGET. A write to VID_TARGET during a slew redirects it
+The microsecond tick is one cycle in every TICK_DIV + 1. Every entry to
+SOFTSTART restarts the code at 0, and it becomes min(code + SS_STEP, VBOOT)
+at each tick. ``REF_STATUS.SS_DONE`` rises in the cycle the code reaches
+VBOOT and stays high until the rail leaves SOFTSTART and REGULATE. In
+REGULATE the code becomes min(code + SLEW_STEP, target) or max(code -
+SLEW_STEP, target) at each tick, and ``REF_STATUS.RAMPING`` is high while the
+code differs from VID_TARGET. RAMPING is low in every other state. A write to VID_TARGET during a slew redirects it
 from the current code.
 
 A restart can find the output still charged. While the rail is in SOFTSTART
@@ -634,7 +638,11 @@ overvoltage.
 The hiccup counter (``STATUS.HICCUP_COUNT``) counts hiccup responses. It is
 cleared when the rail has stayed in REGULATE for WAIT_US, by FAULT_CLEAR and
 in OFF. A hiccup response that finds the counter at HICCUP_CFG.MAX latches the
-rail instead and logs cause 14 (hiccup limit).
+rail instead. Its cause is then logged with action latch, followed by a
+second entry with cause 14 (hiccup limit).
+
+Protection is answered only in SOFTSTART and REGULATE. A condition present in
+another state is answered when the rail next enters SOFTSTART.
 
 Voltage loop
 ------------
@@ -659,7 +667,7 @@ values with 8 fraction bits.
   registered; I becomes the candidate clamped to plus or minus
   (INT_LIMIT << 8); D_prev becomes this sample's D.
 
-While the rail is not running, I and D_prev are 0 and u is 0. The product
+After any cycle in which the rail is not running, I, D_prev and u are 0. The product
 terms are computed without a subtraction in front of a multiply.
 
 Ramp
@@ -675,8 +683,8 @@ is updated at every edge t+1 as
 
   A1(t+1) = sat32(A1(t) + GAIN x s(t-2) - leak(A1(t)))
 
-where leak(a) is 0 for LEAK = 0 and a >>> LEAK otherwise. Term one is
-A1 >>> 16.
+where leak(a) is 0 for LEAK = 0 and a >>> LEAK otherwise, and the product
+uses the GAIN of cycle t-1. Term one is A1 >>> 16.
 
 Term two restarts at each trigger and falls at a fixed slope. The accumulator
 A2 has 8 fraction bits. At edge t+1, A2 becomes START << 8 if a trigger was
@@ -692,8 +700,8 @@ Trigger
 The comparison c(t) = u(t) > ramp(t) runs every cycle. A trigger is
 registered at edge t+1 when c(t) holds, the rail is running in cycle t and the
 trigger is armed in cycle t. A trigger disarms it. It is armed again after any
-cycle in which c is false or A2 sits at its floor. The arm flag is set in
-reset. A trigger is a one-cycle strobe to the sequencer, which holds it as a
+cycle in which c is false, or in which A2 sits at its floor and no trigger is
+registered. The arm flag is set in reset. A trigger is a one-cycle strobe to the sequencer, which holds it as a
 pending request (see Phase sequencer).
 
 An error sample registered at edge E0 that makes c true gives its trigger at
@@ -704,9 +712,10 @@ limit.
 Boost
 ~~~~~
 
-Boost is evaluated at edge E0+1 of each sample. It is 0 when BOOST_CFG.EN is
-0 or the rail is not in REGULATE. Otherwise it sets when e > ON, clears when
-e < OFF and holds in between. While boost is high the integrator is frozen,
+Boost is evaluated at edge E0+1 of each sample. It sets when e > ON, clears
+when e < OFF and holds in between. It is cleared at any edge while
+BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets boost
+still adds its KI x e, because the freeze takes effect from the next sample. While boost is high the integrator is frozen,
 every shed phase is added (see Phase sequencer) and the sequencer starts every
 pickable phase without waiting for a trigger.
 
@@ -733,6 +742,7 @@ in cycle n when:
   max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
 
 The request in cycle n is the pending flag or a trigger registered at edge n.
+The pending flag is cleared in any cycle in which the rail is not running.
 If the request is present and a phase is pickable, the first pickable phase in
 rotation order, starting from the phase after the last one started, is
 picked. Its start strobe is registered at edge n+1 and the pending flag is
@@ -746,15 +756,19 @@ strict. A phase that is over its current limit is skipped and the request
 passes to the next pickable phase, so no trigger is lost.
 
 ``ps_en_o[p]`` is registered high while the stages are enabled and phase p is
-active.
+active. A PHASE_EN change applies at the timing group's safe point. A phase
+disabled there loses its stage enable at once, even with a pulse in progress,
+so you should change PHASE_EN only with the rail off.
 
 Add and shed
 ~~~~~~~~~~~~
 
 Shedding runs when SHED_DWELL.EN is 1 and ``ENABLE_SHEDDING`` is set. With n
-active phases and the filtered total current I (0.1 A), one phase is shed
-when I < SHED_THRESHOLD x (n - 1) has held for DWELL_US and n is above
-MIN_PHASES, and one phase is added when I > ADD_THRESHOLD x n. The highest
+active phases and the filtered total current I (signed, 0.1 A), one phase is
+shed when I < SHED_THRESHOLD x (n - 1) has held for DWELL_US microsecond
+ticks, n is above MIN_PHASES and boost is low, and one phase is added when
+I > ADD_THRESHOLD x n. One add or shed runs at a time. Clearing SHED_DWELL.EN,
+or the rail stopping, adds every shed phase back. The highest
 active index is shed first and phases come back in the reverse order. Under
 boost every shed phase is added at once. A shed phase stops being active
 after its last pulse-done, its stage is disabled, and it is recalibrated. An
@@ -789,7 +803,8 @@ LSBs) and insertion offset O(p) (INS_OFFSET, fine LSBs):
 
   T(p) = clamp(BASE_TON + B(p) - O(p), MIN_ON x 16, 8191)
 
-and the pulse has coarse count C = T(p) >> 4 and tap k = T(p) & 15. The
+and the pulse has coarse count C = T(p) >> 4 and tap k = T(p) & 15. B(p),
+O(p) and MIN_ON are taken from cycle S-2. A MIN_ON of 0 acts as 1. The
 insertion offset removes the line's own launch-to-output delay, net of the
 PWM path, so the pulse width is T(p) x 156.25 ps plus the line's residual.
 
@@ -827,16 +842,17 @@ first rise of ``dl_eop_i`` while armed. No pulse is longer than C + 2 cycles.
 at every start.
 
 End of pulse is passed through a two-flop synchronizer, and a sticky flag is
-set by the synchronized level in the cycles after edge S+C. The verdict at
-edge S+C+4 is:
+set by the synchronized level in cycles S+C to S+C+3. The verdict at edge
+S+C+4 is:
 
 * early, when the synchronized level was already high in cycle S+C-1, that is
   before the launch could have reached the line;
 * missing, when the sticky flag is still clear;
 * good otherwise.
 
-A missing or early verdict is a bad pulse. The pulse-done strobe never waits
-for the line. A phase is busy from edge S to the edge that registers its
+Early wins when both hold. A missing or early verdict is a bad pulse. A pulse
+cut because the stages were disabled gets no verdict. The pulse-done strobe
+never waits for the line. ``dl_tap_o`` changes only at fine-mode starts. A phase is busy from edge S to the edge that registers its
 pulse-done.
 
 Calibration
@@ -917,7 +933,8 @@ detection:
 
 A failed attempt is answered by the fault manager with retry or give-up
 within 8 cycles. A retry starts a new attempt at once. After three retries
-(four failed attempts in a row) the line gives up: a phase line stays in
+(four failed attempts in a row) the line gives up, and its retry count
+starts again from 0 for a later attempt: a phase line stays in
 coarse-only mode until it next passes, and the replica freezes tracking.
 
 Timing mode
@@ -975,20 +992,29 @@ Current sense
 -------------
 
 Each sample set is corrected per phase as I(p) = ((sample - OFFSET) x GAIN)
->>> 11, signed, in 0.1 A, through one pipelined multiplier. Each phase has a
-filter F(p) += (I(p) - F(p)) >>> FILTER per set. The total is the sum of F
-over the active phases and the average is the total times a constant table
-of 1/n. Each active phase's sharing integrator accumulates GAIN x (average -
-F(p)), and its balance correction, in fine LSBs, is the integrator >>> 12
-clamped to plus or minus CLAMP. A phase above the average gets a negative
-correction.
+>>> 11, 12-bit signed, in 0.1 A, through one pipelined multiplier shared by
+every product of the set. Each phase has a filter accumulator with 15
+fraction bits, Facc(p) += ((I(p) << 15) - Facc(p)) >>> FILTER per set, and
+F(p) = Facc(p) >>> 15 is TEL_PHASE.CURRENT. The active mask and count n are
+latched when the set is accepted. The total T is the sum of F over the active
+phases, and the average is A = (T x R(n)) >>> 15 with the constant table R =
+0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096 for n = 0 to 8. Each
+active phase's sharing integrator S(p), 18-bit signed, becomes clamp(S(p) +
+SHARE_CFG.GAIN x (A - F(p)), plus or minus CLAMP << 12), and is 0 for an
+inactive phase. The balance correction, in fine LSBs, is clamp(S(p) >>> 12,
+plus or minus CLAMP). A phase above the average therefore gets a negative
+correction. For a set accepted in cycle v, the overcurrent flags of phase p
+register at edge v+4+p, the total overcurrent at v+12, the total at v+13 and
+the balance correction of phase p at v+21+p.
 
 A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
-which makes it not pickable from the next cycle. After COUNT consecutive sets
-over the limit the configured response is taken. The total is checked the
-same way against OC_TOTAL_CFG. A temperature sample above OT_CFG.LIMIT raises
+which makes it not pickable from the next cycle. After max(COUNT, 1)
+consecutive sets over the limit the configured response is taken. Every phase
+over its limit counts as one condition, logged with the lowest such phase as
+its index. The sum of all eight corrected samples is checked the same way
+against OC_TOTAL_CFG. A temperature sample above OT_CFG.LIMIT raises
 over-temperature, which clears when a sample falls below LIMIT minus
-HYSTERESIS.
+HYSTERESIS. LIMIT and HYSTERESIS are unsigned.
 
 Telemetry holds the filtered per-phase and total currents and their peaks,
 the latest Vin sample and the temperature and its peak. TEL_PEAK_CLR sets
@@ -1009,8 +1035,16 @@ is dropped, LOG_STATUS.DROPPED counts it (saturating at 255) and
 IRQ_STATUS.LOG_DROP sets, so the first cause survives. Every entry sets
 IRQ_STATUS.FAULT.
 
-Causes raised in one cycle are all logged, in this order: lines 0 to 8,
-phases 0 to 7, then rail causes.
+Every line, every phase and each rail cause 9 to 14 has one waiting slot.
+The log takes one waiting slot per cycle, lines 0 to 8 first, then phases 0
+to 7, then rail causes in code order, so causes raised in one cycle are
+logged in that order. A cause raised in cycle t is in the log from cycle t+3
+when it waits alone, and from cycle t+25 at the latest. A cause that finds
+its own slot still waiting is dropped and counted in LOG_STATUS.DROPPED. The
+timestamp is the microsecond count of the cycle in which the cause was
+raised. The repeat count of a line entry is its number of failed attempts in
+a row (1 to 4), and of a rail entry 1. LOG_TIME and LOG_ENTRY read 0 while
+the log is empty.
 
 Bad pulses
 ~~~~~~~~~~
@@ -1073,7 +1107,8 @@ Requests that meet
    * - FAULT_CLEAR and a new protection response
      - The response wins.
    * - RAIL_EN cleared and a protection response
-     - OFF wins, except that a latch response still latches.
+     - OFF wins, except that a latch response still latches. The cause is
+       logged with action logged.
    * - A trigger and a pending request
      - One request, served by one start.
    * - Several lines or phases raising causes

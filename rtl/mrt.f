@@ -1,13 +1,12 @@
 // Murter-COT RTL
-//
-// Read this list with -F, so that every path counts from this folder and a copy
-// of rtl/ elsewhere builds as it stands. Packages must come first; the modules
-// after them may stand in any order, and are kept by unit.
+
+// Read with -F, so that paths count from this folder
 
 // Packages
 pkg/mrt_pkg.sv
 pkg/mrt_reg_pkg.sv
 regs/mrt_regs_layout_pkg.sv
+isense/mrt_isense_pkg.sv
 
 // Wrappers
 common/mrt_sync.sv
@@ -16,43 +15,51 @@ common/mrt_pulse_gate.sv
 
 // Registers
 regs/mrt_regs.sv
-// Further register submodules (regs/mrt_regs_*.sv) go here
+regs/mrt_regs_apb.sv
+regs/mrt_regs_commit.sv
+regs/mrt_regs_irq.sv
+regs/mrt_regs_read.sv
 
 // Reference
 ref/mrt_ref.sv
 
 // Voltage loop
 vloop/mrt_vloop.sv
-vloop/mrt_vloop_pid.sv
 vloop/mrt_vloop_csa.sv
+vloop/mrt_vloop_pid.sv
 vloop/mrt_vloop_ramp.sv
-// Further voltage loop submodules (vloop/mrt_vloop_*.sv) go here
 
 // Phase sequencer
 seq/mrt_phase_seq.sv
-// Phase sequencer submodules (seq/mrt_phase_seq_*.sv) go here
+seq/mrt_phase_seq_shed.sv
 
 // On-time generator
 ontime/mrt_ontime.sv
 ontime/mrt_ontime_phase.sv
 ontime/mrt_ontime_recip.sv
 ontime/mrt_ontime_ton.sv
-// Further on-time generator submodules (ontime/mrt_ontime_*.sv) go here
 
 // Calibration engine
 cal/mrt_cal.sv
+cal/mrt_cal_handoff.sv
 cal/mrt_cal_refcnt.sv
 cal/mrt_cal_ring.sv
 cal/mrt_cal_sar.sv
-// Further calibration engine submodules (cal/mrt_cal_*.sv) go here
+cal/mrt_cal_track.sv
 
 // Current sense
 isense/mrt_isense.sv
-// Current sense submodules (isense/mrt_isense_*.sv) go here
+isense/mrt_isense_filter.sv
+isense/mrt_isense_mul.sv
+isense/mrt_isense_seq.sv
+isense/mrt_isense_share.sv
+isense/mrt_isense_temp.sv
 
 // Fault manager
 fault/mrt_fault.sv
-// Fault manager submodules (fault/mrt_fault_*.sv) go here
+fault/mrt_fault_log.sv
+fault/mrt_fault_mode.sv
+fault/mrt_fault_rail.sv
 
 // Top
 top/mrt_top.sv

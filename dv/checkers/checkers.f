@@ -1,9 +1,17 @@
 // Murter-COT bound checkers
-//
-// Read this list with -F after rtl/mrt.f; paths count from this folder. The
-// checker modules come first and the bind file last.
 
-// Checker modules (mrt_*_checker.sv) go here
+// Read with -F after rtl/mrt.f
+
+// Checker modules
+mrt_cal_chk.sv
+mrt_fault_chk.sv
+mrt_isense_chk.sv
+mrt_ontime_chk.sv
+mrt_ref_chk.sv
+mrt_regs_chk.sv
+mrt_seq_chk.sv
+mrt_vloop_chk.sv
 
 // Binds
++incdir+.
 mrt_bind.sv

@@ -349,6 +349,7 @@ package mrt_pkg;
     logic [LogLevelW-1:0]   level;
     logic [DropW-1:0]       dropped;
     logic                   logged;
+    logic                   drop;
     logic                   alert;
     logic [FaultCountW-1:0] hiccup_count;
   } fault_status_t;

@@ -1,0 +1,10 @@
+// Checker binds
+
+`include "mrt_cal_bind.svh"
+`include "mrt_fault_bind.svh"
+`include "mrt_isense_bind.svh"
+`include "mrt_ontime_bind.svh"
+`include "mrt_ref_bind.svh"
+`include "mrt_regs_bind.svh"
+`include "mrt_seq_bind.svh"
+`include "mrt_vloop_bind.svh"

@@ -1,0 +1,177 @@
+// Calibration engine checker
+
+// verilator lint_off SYNCASYNCNET
+// The assertions are disabled by the asynchronous reset of the design they watch.
+
+module mrt_cal_chk
+  import mrt_pkg::*;
+#(
+    parameter bit ENABLE_TRACKING = 1'b1
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Bundles are bound whole, and only the fields under check are read.
+    input cal_cfg_t                              cal_cfg_i,
+    input seq_out_t                              seq_out_i,
+    input ontime_out_t                           ontime_out_i,
+    input fault_ctrl_t                           fault_ctrl_i,
+    input logic        [NumLines-1:0][TrimW-1:0] dl_trim_o,
+    input logic        [NumLines-1:0]            dl_ring_en_o,
+    input cal_fault_t                            cal_fault_o,
+    input cal_ready_t                            cal_ready_o,
+    input cal_status_t                           cal_status_o,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                  track_active
+);
+
+  localparam int unsigned DevW = CountW + 2;
+
+  cal_entry_t [NumLines-1:0] chk_entry;
+  logic       [NumLines-1:0] chk_busy_prev_q;
+  logic                      chk_track_prev_q;
+  logic       [NumLines-1:0] chk_fell;
+  logic       [NumLines-1:0] chk_bracket;
+
+  // Unpack the table
+  for (genvar line = 0; line < NumLines; line++) begin : g_entry
+    assign chk_entry[line] = cal_entry_t'(cal_status_o.table_entries[line]);
+  end
+
+  // Keep the previous cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_busy_prev_q  <= '0;
+      chk_track_prev_q <= 1'b0;
+    end else begin
+      chk_busy_prev_q  <= cal_status_o.busy;
+      chk_track_prev_q <= track_active;
+    end
+  end
+
+  assign chk_fell = chk_busy_prev_q & ~cal_status_o.busy;
+
+  // Judge the bracket of each result
+  always_comb begin
+    for (int line = 0; line < NumLines; line++) begin
+      logic signed [DevW-1:0] dev_k;
+      logic signed [DevW-1:0] dev_k1;
+      logic        [DevW-1:0] dist_k;
+      logic        [DevW-1:0] dist_k1;
+      dev_k = DevW'(chk_entry[line].count_k) - DevW'(cal_cfg_i.target_count);
+      dev_k1 = DevW'(chk_entry[line].count_k1) - DevW'(cal_cfg_i.target_count);
+      dist_k = dev_k[DevW-1] ? DevW'(-dev_k) : DevW'(dev_k);
+      dist_k1 = dev_k1[DevW-1] ? DevW'(-dev_k1) : DevW'(dev_k1);
+      chk_bracket[line] = (dev_k >= -DevW'(1)) && (dev_k1 <= DevW'(0)) &&
+          ((dist_k <= DevW'(cal_cfg_i.bracket_limit)) ||
+           (dist_k1 <= DevW'(cal_cfg_i.bracket_limit)));
+    end
+  end
+
+  // Check the phase trims
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_phase
+    trim_one_lsb_in_fine :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fault_ctrl_i.fine_mode[phase] && seq_out_i.active[phase]) |=>
+        ((dl_trim_o[phase] == $past(
+        dl_trim_o[phase]
+    )) || (dl_trim_o[phase] == $past(
+        dl_trim_o[phase]
+    ) + 1'b1) || (dl_trim_o[phase] == $past(
+        dl_trim_o[phase]
+    ) - 1'b1)))
+    else $error("phase %0d: fine-mode trim moved by more than one LSB", phase);
+
+    trim_still_in_pulse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (seq_out_i.start[phase] || (ontime_out_i.busy[phase] && !ontime_out_i.done[phase])) |=>
+        (dl_trim_o[phase] == $past(
+        dl_trim_o[phase]
+    )))
+    else $error("phase %0d: trim changed between start and pulse-done", phase);
+
+    ready_ring_off :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cal_ready_o.ready[phase] |-> (!dl_ring_en_o[phase] && !ontime_out_i.eop_level[phase]))
+    else $error("phase %0d: ready with the ring on or end of pulse high", phase);
+
+    calibrating_is_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cal_ready_o.calibrating[phase] == cal_status_o.busy[phase])
+    else $error("phase %0d: calibrating differs from busy", phase);
+  end
+
+  // Check every line
+  for (genvar line = 0; line < NumLines; line++) begin : g_line
+    pass_brackets_target :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (cal_fault_o.result_valid[line] && (cal_fault_o.result_cause[line] == CAUSE_NONE)) |->
+        (chk_bracket[line] && chk_entry[line].passed && !dl_ring_en_o[line] &&
+         (dl_trim_o[line] == chk_entry[line].code)))
+    else $error("line %0d: pass without a bracket of the target", line);
+
+    fail_has_no_pass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (cal_fault_o.result_valid[line] && (cal_fault_o.result_cause[line] != CAUSE_NONE)) |->
+        (!chk_entry[line].passed && (chk_entry[line].last_cause == cal_fault_o.result_cause[line])))
+    else $error("line %0d: failed result recorded as a pass", line);
+
+    result_one_cycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cal_fault_o.result_valid[line] |=> !cal_fault_o.result_valid[line])
+    else $error("line %0d: result strobe longer than one cycle", line);
+
+    attempt_ends_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_fell[line] |-> (cal_fault_o.result_valid[line] != cal_fault_o.aborted[line]))
+    else $error("line %0d: attempt ended without exactly one result or abort", line);
+
+    abort_ends_attempt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cal_fault_o.aborted[line] |-> (chk_fell[line] && (line < NumPhases)))
+    else $error("line %0d: abort outside an attempt", line);
+  end
+
+  // Check the ring enables and results against the previous cycle
+  for (genvar line = 0; line < NumLines; line++) begin : g_ring
+    if (line == ReplicaLine) begin : g_replica
+      result_ends_attempt :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (cal_fault_o.result_valid[line] && !chk_fell[line]) |->
+          (chk_track_prev_q && (cal_fault_o.result_cause[line] != CAUSE_NONE)))
+      else $error("replica: result outside an attempt and outside tracking");
+
+      ring_only_when_used :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          dl_ring_en_o[line] |-> (chk_busy_prev_q[line] || chk_track_prev_q))
+      else $error("replica: ring on while neither calibrating nor tracking");
+    end else begin : g_phase_line
+      result_ends_attempt :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          cal_fault_o.result_valid[line] |-> chk_fell[line])
+      else $error("line %0d: result outside an attempt", line);
+
+      ring_only_when_used :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          dl_ring_en_o[line] |-> chk_busy_prev_q[line])
+      else $error("line %0d: ring on while not calibrating", line);
+    end
+  end
+
+  // Check the status
+  all_done_needs_rail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cal_status_o.all_done |-> (fault_ctrl_i.rail_state != RAIL_OFF))
+  else $error("all_done while the rail is off");
+
+  // Check the idle replica of a build without tracking
+  if (!ENABLE_TRACKING) begin : g_no_track
+    replica_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!dl_ring_en_o[ReplicaLine] && (dl_trim_o[ReplicaLine] == TrimMid) &&
+         !cal_fault_o.result_valid[ReplicaLine] && !cal_status_o.busy[ReplicaLine] &&
+         !cal_fault_o.replica_step))
+    else $error("replica active in a build without tracking");
+  end
+
+endmodule

@@ -1,0 +1,167 @@
+// Fault manager checker
+
+module mrt_fault_chk
+  import mrt_pkg::*;
+(
+    // A checker reads only the fields its properties need
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic          clk_i,
+    input logic          rst_ni,
+    input cmd_t          cmd_i,
+    input cal_fault_t    cal_fault_i,
+    input fault_cal_t    fault_cal_i,
+    input fault_ctrl_t   fault_ctrl_i,
+    input fault_status_t fault_status_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned AnswerCycles = 8;
+
+  // Enable the properties one edge after reset
+  logic checks_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  rail_state_e state;
+  rail_state_e state_past;
+  logic        rail_on;
+  logic        fault_state;
+  logic        stages_on;
+
+  assign state = fault_ctrl_i.rail_state;
+  assign stages_on = fault_ctrl_i.stages_enable;
+  assign rail_on = (state == RAIL_SOFTSTART) || (state == RAIL_REGULATE);
+  assign fault_state = (state == RAIL_FAULT_OFF) || (state == RAIL_HICCUP_WAIT) ||
+                       (state == RAIL_LATCHED);
+
+  // Keep last cycle's state, clear command and dropped count
+  logic             fault_clear_past;
+  logic [DropW-1:0] dropped_past;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_past       <= RAIL_OFF;
+      fault_clear_past <= 1'b0;
+      dropped_past     <= '0;
+    end else begin
+      state_past       <= state;
+      fault_clear_past <= cmd_i.fault_clear;
+      dropped_past     <= fault_status_i.dropped;
+    end
+  end
+
+  // Decode the allowed successors of the last state
+  logic move_legal;
+
+  always_comb begin
+    move_legal = state == state_past;
+    case (state_past)
+      RAIL_OFF: move_legal = move_legal || (state == RAIL_CALIBRATE);
+      RAIL_CALIBRATE: move_legal = move_legal || (state == RAIL_SOFTSTART) || (state == RAIL_OFF);
+      RAIL_SOFTSTART:
+      move_legal = move_legal || (state == RAIL_REGULATE) || (state == RAIL_FAULT_OFF) ||
+          (state == RAIL_HICCUP_WAIT) || (state == RAIL_LATCHED) || (state == RAIL_OFF);
+      RAIL_REGULATE:
+      move_legal = move_legal || (state == RAIL_FAULT_OFF) || (state == RAIL_HICCUP_WAIT) ||
+          (state == RAIL_LATCHED) || (state == RAIL_OFF);
+      RAIL_FAULT_OFF, RAIL_HICCUP_WAIT:
+      move_legal = move_legal || (state == RAIL_SOFTSTART) || (state == RAIL_OFF);
+      RAIL_LATCHED: move_legal = move_legal || (state == RAIL_OFF);
+      default: move_legal = 1'b0;
+    endcase
+  end
+
+  // Move the rail only along legal transitions
+  a_rail_legal :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) move_legal)
+  else $error("illegal rail transition from %0d to %0d", state_past, state);
+
+  // Leave LATCHED only on a fault clear
+  a_latched_exit :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      (state_past == RAIL_LATCHED && state != RAIL_LATCHED) |-> fault_clear_past)
+  else $error("rail left LATCHED without a fault clear");
+
+  // Keep the stages disabled outside SOFTSTART and REGULATE
+  a_stages_off :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) !rail_on |-> !stages_on)
+  else $error("stages enabled in rail state %0d", state);
+
+  // Raise power good exactly in REGULATE
+  a_pgood :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      fault_ctrl_i.pgood == (state == RAIL_REGULATE))
+  else $error("power good does not match REGULATE");
+
+  // Raise the alert for a fault state or a filled log
+  a_alert :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      fault_status_i.alert == (fault_state || (fault_status_i.level != '0)))
+  else $error("alert does not match the rail state and log level");
+
+  // Hold the log level within its depth
+  a_level_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      fault_status_i.level <= LogLevelW'(LogDepth))
+  else $error("log level %0d above the depth", fault_status_i.level);
+
+  // Saturate the dropped count, never wrapping
+  a_dropped_saturates :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      fault_status_i.dropped >= dropped_past)
+  else $error("dropped count went down from %0d", dropped_past);
+
+  // Count the retries since each line's last pass or give-up
+  logic [NumLines-1:0][RetryW:0] retries_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retries_q <= '0;
+    end else begin
+      for (int l = 0; l < NumLines; l++) begin
+        if (fault_cal_i.give_up[l] ||
+            (cal_fault_i.result_valid[l] && cal_fault_i.result_cause[l] == CAUSE_NONE)) begin
+          retries_q[l] <= '0;
+        end else if (fault_cal_i.retry[l]) begin
+          retries_q[l] <= retries_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLines; l++) begin : g_line
+    logic failed;
+    assign failed = cal_fault_i.result_valid[l] && (cal_fault_i.result_cause[l] != CAUSE_NONE);
+
+    // Give up only after three retries
+    a_give_up_after_retries :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        fault_cal_i.give_up[l] |-> (retries_q[l] == (RetryW + 1)'(MaxRetries)))
+    else $error("line %0d gave up after %0d retries", l, retries_q[l]);
+
+    // Retry only below the limit
+    a_retry_below_limit :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        fault_cal_i.retry[l] |-> (retries_q[l] < (RetryW + 1)'(MaxRetries)))
+    else $error("line %0d retried past the limit", l);
+
+    // Answer every failed attempt within eight cycles
+    a_answer :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        failed |-> ##[1:AnswerCycles] (fault_cal_i.retry[l] || fault_cal_i.give_up[l]))
+    else $error("line %0d failed attempt not answered", l);
+
+    // Never answer both ways
+    a_one_answer :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        !(fault_cal_i.retry[l] && fault_cal_i.give_up[l]))
+    else $error("line %0d got a retry and a give-up together", l);
+  end
+
+endmodule

@@ -1,0 +1,204 @@
+// Phase sequencer checker
+
+module mrt_seq_chk
+  import mrt_pkg::*;
+#(
+    parameter bit ENABLE_SHEDDING = 1'b1
+) (
+    // A checker reads only the fields its properties need
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input timing_cfg_t                 timing_cfg_i,
+    input vloop_seq_t                  vloop_seq_i,
+    input ontime_out_t                 ontime_out_i,
+    input fault_ctrl_t                 fault_ctrl_i,
+    input logic                        timing_safe_i,
+    input seq_out_t                    seq_out_i,
+    input logic        [NumPhases-1:0] ps_en_i,
+    input logic        [NumPhases-1:0] pickable_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned SinceW = MinOffW + 1;
+  localparam logic [MinOffW-1:0] OffFloor = MinOffW'(4);
+
+  // Enable the properties one edge after reset
+  logic checks_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  logic rail_on;
+  logic rail_running;
+  logic request;
+
+  assign rail_on = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+                   (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign rail_running = rail_on && fault_ctrl_i.stages_enable;
+  assign request = seq_out_i.pending || vloop_seq_i.trigger;
+
+  // Count the edges since each phase's last pulse-done
+  logic [NumPhases-1:0][SinceW-1:0] since_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_done_q <= '1;
+    end else begin
+      for (int p = 0; p < NumPhases; p++) begin
+        if (ontime_out_i.done[p]) begin
+          since_done_q[p] <= SinceW'(1);
+        end else if (since_done_q[p] != '1) begin
+          since_done_q[p] <= since_done_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take the off-time from the MIN_OFF that the eligibility used
+  logic [MinOffW-1:0] min_off_q1;
+  logic [MinOffW-1:0] min_off_q2;
+  logic [ SinceW-1:0] off_required;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_off_q1 <= '0;
+      min_off_q2 <= '0;
+    end else begin
+      min_off_q1 <= timing_cfg_i.min_off;
+      min_off_q2 <= min_off_q1;
+    end
+  end
+
+  assign off_required = SinceW'((min_off_q2 > OffFloor) ? min_off_q2 : OffFloor);
+
+  // Keep last cycle's view
+  logic                 request_past;
+  logic                 pending_past;
+  logic                 boost_past;
+  logic                 running_past;
+  logic                 stages_past;
+  logic [NumPhases-1:0] pickable_past;
+  logic [NumPhases-1:0] phase_en_past;
+  logic [NumPhases-1:0] idle_active_past;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_past     <= 1'b0;
+      pending_past     <= 1'b0;
+      boost_past       <= 1'b0;
+      running_past     <= 1'b0;
+      stages_past      <= 1'b0;
+      pickable_past    <= '0;
+      phase_en_past    <= '0;
+      idle_active_past <= '0;
+    end else begin
+      request_past     <= request;
+      pending_past     <= seq_out_i.pending;
+      boost_past       <= vloop_seq_i.boost;
+      running_past     <= rail_running;
+      stages_past      <= fault_ctrl_i.stages_enable;
+      pickable_past    <= pickable_i;
+      phase_en_past    <= timing_cfg_i.phase_en;
+      idle_active_past <= seq_out_i.active & ~ontime_out_i.busy & ~seq_out_i.start;
+    end
+  end
+
+  logic starting;
+  logic pending_fell;
+
+  assign starting = |seq_out_i.start;
+  assign pending_fell = pending_past && !seq_out_i.pending;
+
+  // Start only on a request or under boost
+  a_start_needs_request :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      starting |-> (request_past || boost_past))
+  else $error("start without a pending request, a trigger or boost");
+
+  // Start one phase at a time unless under boost
+  a_single_start :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) !$onehot0(
+      seq_out_i.start
+  ) |-> boost_past)
+  else $error("several starts in one cycle without boost");
+
+  // Serve a request at once when a phase is pickable
+  a_request_served :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      (request && (|pickable_i)) |=> starting)
+  else $error("request not served although a phase was pickable");
+
+  // Keep a request that finds no pickable phase
+  a_request_kept :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      (request && !(|pickable_i) && rail_running) |=> seq_out_i.pending)
+  else $error("request lost while no phase was pickable");
+
+  // Start every pickable phase under boost
+  a_boost_starts_all :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      boost_past |-> (seq_out_i.start == pickable_past))
+  else $error("boost did not start every pickable phase");
+
+  // Clear the pending flag only by a start or a rail stop
+  a_pending_cleared_by_start :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      pending_fell |-> (starting || !running_past))
+  else $error("pending request cleared without a start");
+
+  // Keep the stage enables off while the stages are disabled
+  a_stages_off :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q) !stages_past |-> (ps_en_i == '0))
+  else $error("stage enabled while the stages were disabled");
+
+  // Allow a timing commit only between requests
+  a_timing_safe :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      (timing_safe_i && rail_on) |-> (!request && !starting))
+  else $error("timing safe point with a request or a start");
+
+  // Keep a phase active only while enabled and the rail runs
+  a_active_enabled :
+  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+      (running_past || (seq_out_i.active == '0)) && ((seq_out_i.active & ~phase_en_past) == '0))
+  else $error("phase active while disabled or while the rail is not running");
+
+  for (genvar p = 0; p < NumPhases; p++) begin : g_phase
+    // Start only an active, idle phase not started the cycle before
+    a_start_active_idle :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        seq_out_i.start[p] |-> idle_active_past[p])
+    else $error("start on phase %0d while inactive, busy or just started", p);
+
+    // Respect the minimum off-time after pulse-done
+    a_min_off :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        seq_out_i.start[p] |-> (since_done_q[p] >= off_required - 1'b1))
+    else $error("phase %0d started before its minimum off-time", p);
+
+    // Stage enable follows the active flag
+    a_ps_en_active :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q) ps_en_i[p] |-> seq_out_i.active[p])
+    else $error("stage %0d enabled while its phase is inactive", p);
+  end
+
+  // Keep every enabled phase active without shedding
+  if (!ENABLE_SHEDDING) begin : g_no_shed
+    a_no_shed_events :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        (seq_out_i.shed == '0) && (seq_out_i.add == '0))
+    else $error("add or shed event in a build without shedding");
+
+    a_enabled_active :
+    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+        running_past |-> (seq_out_i.active == phase_en_past))
+    else $error("an enabled phase is not active while the rail runs");
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+// Phase sequencer
+
+module mrt_phase_seq
+  import mrt_pkg::*;
+#(
+    parameter bit ENABLE_SHEDDING = 1'b1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  timing_cfg_t                 timing_cfg_i,
+    input  limit_cfg_t                  limit_cfg_i,
+    input  ref_out_t                    ref_out_i,
+    input  vloop_seq_t                  vloop_seq_i,
+    input  ontime_out_t                 ontime_out_i,
+    input  cal_ready_t                  cal_ready_i,
+    input  fault_ctrl_t                 fault_ctrl_i,
+    input  isense_out_t                 isense_out_i,
+    output logic                        timing_safe_o,
+    output seq_out_t                    seq_out_o,
+    output logic        [NumPhases-1:0] ps_en_o
+);
+
+  // A pulse-done strobe is registered at least this many edges before the
+  // next start of its phase, whatever MIN_OFF says
+  localparam logic [MinOffW-1:0] OffFloor = MinOffW'(4);
+
+  typedef logic [NumPhases-1:0] phase_mask_t;
+  typedef logic [PhaseIdxW-1:0] phase_index_t;
+
+  // Rotate right, so that bit 0 of the result is bit amount of the value
+  function automatic phase_mask_t rotate_right(phase_mask_t value, phase_index_t amount);
+    phase_mask_t rotated;
+    for (int p = 0; p < NumPhases; p++) begin
+      rotated[p] = value[phase_index_t'(p)+amount];
+    end
+    return rotated;
+  endfunction
+
+  // Rotate left, undoing rotate_right by the same amount
+  function automatic phase_mask_t rotate_left(phase_mask_t value, phase_index_t amount);
+    phase_mask_t rotated;
+    for (int p = 0; p < NumPhases; p++) begin
+      rotated[p] = value[phase_index_t'(p)-amount];
+    end
+    return rotated;
+  endfunction
+
+  // Isolate the lowest set bit
+  function automatic phase_mask_t lowest_one(phase_mask_t value);
+    return value & (~value + phase_mask_t'(1));
+  endfunction
+
+  // Index of the highest set bit, 0 for none
+  function automatic phase_index_t highest_index(phase_mask_t value);
+    phase_index_t found;
+    found = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (value[p]) begin
+        found = phase_index_t'(p);
+      end
+    end
+    return found;
+  endfunction
+
+  // Index of a one-hot bit
+  function automatic phase_index_t onehot_index(phase_mask_t value);
+    phase_index_t found;
+    found = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (value[p]) begin
+        found = found | phase_index_t'(p);
+      end
+    end
+    return found;
+  endfunction
+
+  // Count the set bits
+  function automatic logic [PhaseIdxW:0] count_ones(phase_mask_t value);
+    logic [PhaseIdxW:0] sum;
+    sum = '0;
+    for (int p = 0; p < NumPhases; p++) begin
+      sum = sum + (PhaseIdxW + 1)'(value[p]);
+    end
+    return sum;
+  endfunction
+
+  // Rail running
+  logic rail_on;
+  logic rail_running;
+  assign rail_on = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+                   (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign rail_running = rail_on && fault_ctrl_i.stages_enable;
+
+  // Registered sequencer state
+  phase_mask_t                               active_q;
+  logic         [  PhaseIdxW:0]              active_count_q;
+  phase_mask_t                               eligible_q;
+  phase_mask_t                               start_q;
+  logic                                      pending_q;
+  phase_index_t                              rotation_base_q;
+  logic         [NumPhases-1:0][MinOffW-1:0] off_gap_q;
+
+  // Add and shed
+  phase_mask_t                               member;
+  phase_mask_t                               rotation;
+  phase_mask_t                               shed_event;
+  phase_mask_t                               add_event;
+
+  if (ENABLE_SHEDDING) begin : g_shed
+    mrt_phase_seq_shed u_shed (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .shed_en_i       (limit_cfg_i.shed_en),
+        .shed_threshold_i(limit_cfg_i.shed_threshold),
+        .add_threshold_i (limit_cfg_i.add_threshold),
+        .dwell_us_i      (limit_cfg_i.shed_dwell_us),
+        .min_phases_i    (limit_cfg_i.min_phases),
+        .us_tick_i       (ref_out_i.us_tick),
+        .boost_i         (vloop_seq_i.boost),
+        .running_i       (rail_running),
+        .phase_en_i      (timing_cfg_i.phase_en),
+        .active_i        (active_q),
+        .active_count_i  (active_count_q),
+        .busy_i          (ontime_out_i.busy),
+        .start_i         (start_q),
+        .ready_i         (cal_ready_i.ready),
+        .total_i         (isense_out_i.total_filtered),
+        .member_o        (member),
+        .rotation_o      (rotation),
+        .shed_o          (shed_event),
+        .add_o           (add_event)
+    );
+  end else begin : g_no_shed
+    assign member     = '1;
+    assign rotation   = '1;
+    assign shed_event = '0;
+    assign add_event  = '0;
+
+    // Leave the shedding inputs unconnected in this build
+    logic unused_shed_inputs;
+    assign unused_shed_inputs = ^{
+        limit_cfg_i.shed_en,
+        limit_cfg_i.shed_threshold,
+        limit_cfg_i.add_threshold,
+        limit_cfg_i.shed_dwell_us,
+        limit_cfg_i.min_phases,
+        ref_out_i.us_tick,
+        isense_out_i.total_filtered
+    };
+  end
+
+  // Form the next active set
+  phase_mask_t active_d;
+  assign active_d = {NumPhases{rail_running}} & timing_cfg_i.phase_en & member;
+
+  // Track the off-time gap in edges after each pulse-done
+  // off_gap_q in cycle t is the gap between the last pulse-done edge and a
+  // start at edge t + 3, which is a start picked in cycle t + 1.
+  logic        [NumPhases-1:0]              off_gap_en;
+  logic        [NumPhases-1:0][MinOffW-1:0] off_gap_d;
+  phase_mask_t                              off_time_met;
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      off_gap_en[p] = ontime_out_i.done[p] || (off_gap_q[p] != '1);
+      off_gap_d[p] = ontime_out_i.done[p] ? OffFloor : off_gap_q[p] + 1'b1;
+      off_time_met[p] = !ontime_out_i.busy[p] && !start_q[p] && !ontime_out_i.done[p] &&
+                        (off_gap_q[p] >= timing_cfg_i.min_off);
+    end
+  end
+
+  // Register eligibility for the next cycle's pick
+  phase_mask_t eligible_d;
+  assign eligible_d = active_d & rotation & cal_ready_i.ready & ~isense_out_i.oc_phase_now &
+                      off_time_met & {NumPhases{fault_ctrl_i.stages_enable}};
+
+  // Pick in rotation order from the registered eligibility
+  phase_mask_t  pickable;
+  phase_mask_t  pickable_rotated;
+  phase_mask_t  first_rotated;
+  logic         request;
+  logic         pick_any;
+  phase_mask_t  start_d;
+  phase_index_t rotation_base_d;
+
+  assign pickable = eligible_q & ~ontime_out_i.busy & ~start_q;
+  assign pickable_rotated = rotate_right(pickable, rotation_base_q);
+  assign first_rotated = lowest_one(pickable_rotated);
+  assign request = pending_q || vloop_seq_i.trigger;
+  assign pick_any = |pickable;
+
+  always_comb begin
+    if (vloop_seq_i.boost) begin
+      start_d = pickable;
+      rotation_base_d = rotation_base_q + highest_index(pickable_rotated) + 1'b1;
+    end else if (request) begin
+      start_d = rotate_left(first_rotated, rotation_base_q);
+      rotation_base_d = rotation_base_q + onehot_index(first_rotated) + 1'b1;
+    end else begin
+      start_d = '0;
+      rotation_base_d = rotation_base_q;
+    end
+  end
+
+  // Hold an unserved request, dropped when the rail stops running
+  logic pending_d;
+  assign pending_d = rail_running && request && !(|start_d);
+
+  logic rotation_en;
+  assign rotation_en = pick_any && (vloop_seq_i.boost || request);
+
+  // Register the sequencer state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q        <= '0;
+      active_count_q  <= '0;
+      eligible_q      <= '0;
+      start_q         <= '0;
+      pending_q       <= 1'b0;
+      rotation_base_q <= '0;
+      off_gap_q       <= '1;
+    end else begin
+      active_q       <= active_d;
+      active_count_q <= count_ones(active_d);
+      eligible_q     <= eligible_d;
+      start_q        <= start_d;
+      pending_q      <= pending_d;
+      if (rotation_en) begin
+        rotation_base_q <= rotation_base_d;
+      end
+      for (int p = 0; p < NumPhases; p++) begin
+        if (off_gap_en[p]) begin
+          off_gap_q[p] <= off_gap_d[p];
+        end
+      end
+    end
+  end
+
+  // Allow a timing commit between requests
+  assign timing_safe_o          = !rail_on || (!pending_q && !vloop_seq_i.trigger && !(|start_q));
+
+  // Drive the outputs
+  // The stage enables share the active flops, because a phase is active only
+  // while the stages are enabled.
+  assign seq_out_o.start        = start_q;
+  assign seq_out_o.active       = active_q;
+  assign seq_out_o.shed         = shed_event;
+  assign seq_out_o.add          = add_event;
+  assign seq_out_o.active_count = active_count_q;
+  assign seq_out_o.pending      = pending_q;
+  assign ps_en_o                = active_q;
+
+  // Leave the fields that the sequencer does not read
+  logic unused_inputs;
+  assign unused_inputs = ^{
+      timing_cfg_i.tsw,
+      timing_cfg_i.min_on,
+      timing_cfg_i.ins_offset,
+      limit_cfg_i.ov_threshold,
+      limit_cfg_i.ov_count,
+      limit_cfg_i.ov_response,
+      limit_cfg_i.uv_threshold,
+      limit_cfg_i.uv_count,
+      limit_cfg_i.uv_response,
+      limit_cfg_i.oc_phase_limit,
+      limit_cfg_i.oc_phase_count,
+      limit_cfg_i.oc_phase_response,
+      limit_cfg_i.oc_total_limit,
+      limit_cfg_i.oc_total_count,
+      limit_cfg_i.oc_total_response,
+      limit_cfg_i.ot_limit,
+      limit_cfg_i.ot_hysteresis,
+      limit_cfg_i.ot_response,
+      limit_cfg_i.hiccup_wait_us,
+      limit_cfg_i.hiccup_max,
+      ref_out_i.code,
+      ref_out_i.ramping,
+      ref_out_i.ss_done,
+      ontime_out_i.on,
+      ontime_out_i.bad_missing,
+      ontime_out_i.bad_early,
+      ontime_out_i.base_ton,
+      ontime_out_i.vin_avg,
+      ontime_out_i.eop_level,
+      cal_ready_i.calibrating,
+      fault_ctrl_i.fine_mode,
+      fault_ctrl_i.integ_hold,
+      fault_ctrl_i.ov_mask,
+      fault_ctrl_i.ss_restart,
+      fault_ctrl_i.pgood,
+      isense_out_i.total_valid,
+      isense_out_i.oc_phase,
+      isense_out_i.oc_total,
+      isense_out_i.ot,
+      isense_out_i.ot_clear
+  };
+
+endmodule

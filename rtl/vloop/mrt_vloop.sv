@@ -1,0 +1,209 @@
+// Voltage loop
+
+module mrt_vloop
+  import mrt_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             adc_err_valid_i,
+    input  logic signed           [ErrW-1:0] adc_err_sample_i,
+    input  mrt_pkg::loop_cfg_t               loop_cfg_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The bundles below are shared with other units, and this one reads only
+    // the voltage limits, the active mask, the pulse flops, the averaged Vin,
+    // the reference code and the rail controls.
+    input  mrt_pkg::limit_cfg_t              limit_cfg_i,
+    input  mrt_pkg::ref_out_t                ref_out_i,
+    input  mrt_pkg::seq_out_t                seq_out_i,
+    input  mrt_pkg::ontime_out_t             ontime_out_i,
+    input  mrt_pkg::fault_ctrl_t             fault_ctrl_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                             loop_safe_o,
+    output mrt_pkg::vloop_seq_t              vloop_seq_o,
+    output mrt_pkg::vloop_fault_t            vloop_fault_o
+);
+
+  localparam int unsigned CompareW = ErrW + 1;
+  localparam int unsigned LimitCountW = $bits(limit_cfg_i.ov_count);
+  localparam logic [LimitCountW-1:0] LimitCountMax = '1;
+
+  logic                          rail_active;
+  logic                          rail_running;
+  logic                          pid_integ_freeze;
+
+  logic                          adc_err_valid_q0;
+  logic signed [       ErrW-1:0] adc_err_sample_q0;
+
+  logic                          boost_allowed;
+  logic                          boost_set;
+  logic                          boost_clear;
+  logic                          boost_en;
+  logic                          boost_d;
+  logic                          vloop_seq_boost_q1;
+  logic signed [   CompareW-1:0] err_wide;
+  logic signed [   CompareW-1:0] ov_level;
+  logic signed [   CompareW-1:0] uv_level;
+  logic                          ov_hit;
+  logic                          uv_hit;
+  logic        [LimitCountW-1:0] ov_count_d;
+  logic        [LimitCountW-1:0] uv_count_d;
+  logic        [LimitCountW-1:0] ov_count_q1;
+  logic        [LimitCountW-1:0] uv_count_q1;
+  logic        [LimitCountW-1:0] ov_count_need;
+  logic        [LimitCountW-1:0] uv_count_need;
+
+  logic signed [      CtrlW-1:0] pid_trig_u_q3;
+  logic signed [      RampW-1:0] ramp_trig_ramp_q4;
+  logic                          ramp_trig_floor_q3;
+
+  logic                          trig_above;
+  logic                          trig_rearm;
+  logic                          trig_armed_en;
+  logic                          trig_armed_q;
+  logic                          vloop_seq_trigger_d;
+  logic                          vloop_seq_trigger_q4;
+
+  // Decode the rail state
+  assign rail_active  = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+                        (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign rail_running = rail_active && fault_ctrl_i.stages_enable;
+
+  // Mark the loop group's safe point
+  assign loop_safe_o = adc_err_valid_i || !rail_active;
+
+  // Register the error sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adc_err_valid_q0 <= 1'b0;
+    end else begin
+      adc_err_valid_q0 <= adc_err_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adc_err_sample_q0 <= '0;
+    end else if (adc_err_valid_i) begin
+      adc_err_sample_q0 <= adc_err_sample_i;
+    end
+  end
+
+  // Compensate the error, with the integrator frozen under boost or hold
+  assign pid_integ_freeze = vloop_seq_boost_q1 || fault_ctrl_i.integ_hold;
+
+  mrt_vloop_pid u_pid (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .running_i      (rail_running),
+      .err_valid_q0_i (adc_err_valid_q0),
+      .err_sample_q0_i(adc_err_sample_q0),
+      .integ_freeze_i (pid_integ_freeze),
+      .kp_i           (loop_cfg_i.kp),
+      .ki_i           (loop_cfg_i.ki),
+      .kd_i           (loop_cfg_i.kd),
+      .int_limit_i    (loop_cfg_i.int_limit),
+      .pid_trig_u_q3_o(pid_trig_u_q3)
+  );
+
+  // Evaluate boost with hysteresis
+  assign err_wide      = CompareW'(adc_err_sample_q0);
+  assign boost_allowed = loop_cfg_i.boost_en && (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign boost_set     = err_wide > $signed({2'b00, loop_cfg_i.boost_on});
+  assign boost_clear   = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
+  assign boost_en      = adc_err_valid_q0 || !boost_allowed;
+  assign boost_d       = boost_allowed && (boost_set || (vloop_seq_boost_q1 && !boost_clear));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vloop_seq_boost_q1 <= 1'b0;
+    end else if (boost_en) begin
+      vloop_seq_boost_q1 <= boost_d;
+    end
+  end
+
+  // Count samples beyond the voltage limits
+  assign ov_level = -$signed({2'b00, limit_cfg_i.ov_threshold});
+  assign uv_level = $signed({2'b00, limit_cfg_i.uv_threshold});
+  assign ov_hit   = err_wide < ov_level;
+  assign uv_hit   = err_wide > uv_level;
+
+  always_comb begin
+    ov_count_d = '0;
+    uv_count_d = '0;
+    if (ov_hit) begin
+      ov_count_d = (ov_count_q1 == LimitCountMax) ? ov_count_q1 : ov_count_q1 + 1'b1;
+    end
+    if (uv_hit) begin
+      uv_count_d = (uv_count_q1 == LimitCountMax) ? uv_count_q1 : uv_count_q1 + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ov_count_q1 <= '0;
+      uv_count_q1 <= '0;
+    end else if (adc_err_valid_q0) begin
+      ov_count_q1 <= ov_count_d;
+      uv_count_q1 <= uv_count_d;
+    end
+  end
+
+  // Raise a flag once the count reaches max(COUNT, 1)
+  assign ov_count_need = (limit_cfg_i.ov_count == '0) ? LimitCountW'(1) : limit_cfg_i.ov_count;
+  assign uv_count_need = (limit_cfg_i.uv_count == '0) ? LimitCountW'(1) : limit_cfg_i.uv_count;
+
+  // Build the ramp
+  mrt_vloop_ramp u_ramp (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .running_i           (rail_running),
+      .trigger_i           (vloop_seq_trigger_q4),
+      .pulse_on_i          (ontime_out_i.on),
+      .phase_active_i      (seq_out_i.active),
+      .vin_avg_i           (ontime_out_i.vin_avg),
+      .ref_code_i          (ref_out_i.code),
+      .ramp1_gain_i        (loop_cfg_i.ramp1_gain),
+      .ramp1_leak_i        (loop_cfg_i.ramp1_leak),
+      .ramp2_start_i       (loop_cfg_i.ramp2_start),
+      .ramp2_slope_i       (loop_cfg_i.ramp2_slope),
+      .ramp2_floor_i       (loop_cfg_i.ramp2_floor),
+      .ramp_trig_ramp_q4_o (ramp_trig_ramp_q4),
+      .ramp_trig_floor_q3_o(ramp_trig_floor_q3)
+  );
+
+  // Compare the control against the ramp
+  assign trig_above          = RampW'(pid_trig_u_q3) > ramp_trig_ramp_q4;
+  assign vloop_seq_trigger_d = trig_above && rail_running && trig_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vloop_seq_trigger_q4 <= 1'b0;
+    end else begin
+      vloop_seq_trigger_q4 <= vloop_seq_trigger_d;
+    end
+  end
+
+  // Disarm at a trigger, rearm below the ramp or at the floor
+  // The floor is ignored in the trigger cycle itself. The registered ramp
+  // still shows the floor for two cycles after a trigger, and a rearm there
+  // would give a second trigger two cycles after the first.
+  assign trig_rearm    = !trig_above || (ramp_trig_floor_q3 && !vloop_seq_trigger_q4);
+  assign trig_armed_en = vloop_seq_trigger_d || trig_rearm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_armed_q <= 1'b1;
+    end else if (trig_armed_en) begin
+      trig_armed_q <= !vloop_seq_trigger_d;
+    end
+  end
+
+  // Drive the outputs
+  assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;
+  assign vloop_seq_o.boost          = vloop_seq_boost_q1;
+  assign vloop_fault_o.sample_valid = adc_err_valid_q0;
+  assign vloop_fault_o.sample       = adc_err_sample_q0;
+  assign vloop_fault_o.ov           = (ov_count_q1 >= ov_count_need);
+  assign vloop_fault_o.uv           = (uv_count_q1 >= uv_count_need);
+
+endmodule
