@@ -316,13 +316,13 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - PID_KP
      - RW
      - KP (15:0)
-     - 256
+     - 1024
      - loop
    * - 0x044
      - PID_KI
      - RW
      - KI (15:0)
-     - 8
+     - 4
      - loop
    * - 0x048
      - PID_KD
@@ -340,7 +340,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - BOOST_CFG
      - RW
      - ON (8:0), OFF (24:16), EN (31)
-     - 60, 30, 1
+     - 100, 60, 1
      - loop
    * - 0x054
      - RAMP1_CFG
@@ -418,7 +418,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - OC_TOTAL_CFG
      - RW
      - LIMIT (15:0), COUNT (19:16), RESPONSE (25:24)
-     - 2000, 8, hiccup
+     - 3000, 8, hiccup
      - limits, 0.1 A
    * - 0x090
      - OT_CFG
@@ -698,10 +698,12 @@ Trigger
 ~~~~~~~
 
 The comparison c(t) = u(t) > ramp(t) runs every cycle. A trigger is
-registered at edge t+1 when c(t) holds, the rail is running in cycle t and the
-trigger is armed in cycle t. A trigger disarms it. It is armed again after any
-cycle in which c is false, or in which A2 sits at its floor and no trigger is
-registered. The arm flag is set in reset. A trigger is a one-cycle strobe to the sequencer, which holds it as a
+registered at edge t+1 when c(t) holds, the rail is running in cycle t and no
+trigger was registered at edge t or edge t-1. The hold-off covers the two
+cycles in which the ramp register does not yet show the restarted term two,
+so the comparison cannot chatter at the crossing. While u stays above the
+restarted ramp, triggers therefore follow every third edge and the sequencer
+serves them as phases become pickable. A trigger is a one-cycle strobe to the sequencer, which holds it as a
 pending request (see Phase sequencer).
 
 An error sample registered at edge E0 that makes c true gives its trigger at
@@ -735,8 +737,8 @@ A phase is *enabled* when its PHASE_EN bit is set. While the rail is running,
 an enabled phase is *active* unless it has been shed. A phase is *pickable*
 in cycle n when:
 
-* it was active, its line ready and its phase not over its current limit in
-  cycle n-1, and the stages were enabled in cycle n-1;
+* it was active and not over its current limit in cycle n-1, and the stages
+  were enabled in cycle n-1;
 * it has no pulse in progress and was not picked in cycle n-1;
 * a pulse started at edge n+2 would start no earlier than
   max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
@@ -969,7 +971,10 @@ is not active, or in coarse-only mode with no pulse in progress. For every
 phase in fine mode the trim therefore changes by at most one LSB at a time
 and never between a start and its pulse-done. A phase's line is *ready* when
 its ring is off, its synchronized end of pulse is low and it has no queued
-delta.
+delta. Readiness gates only the return of a shed phase to rotation. An active
+phase is picked whatever its line does, because a coarse-only phase never
+launches its line and a fine-mode phase applies its deltas after its own
+pulses.
 
 A shed phase is recalibrated once its last pulse is done. If it is added back
 first, the attempt is aborted without a cause or a retry and the ring is

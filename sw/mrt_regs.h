@@ -147,7 +147,7 @@
 
 /* PID_KP, read-write */
 #define MRT_PID_KP_OFFSET                        0x040u
-#define MRT_PID_KP_RESET                         0x00000100u
+#define MRT_PID_KP_RESET                         0x00000400u
 #define MRT_PID_KP_RW_MASK                       0x0000FFFFu
 #define MRT_PID_KP_KP_SHIFT                      0u
 #define MRT_PID_KP_KP_WIDTH                      16u
@@ -155,7 +155,7 @@
 
 /* PID_KI, read-write */
 #define MRT_PID_KI_OFFSET                        0x044u
-#define MRT_PID_KI_RESET                         0x00000008u
+#define MRT_PID_KI_RESET                         0x00000004u
 #define MRT_PID_KI_RW_MASK                       0x0000FFFFu
 #define MRT_PID_KI_KI_SHIFT                      0u
 #define MRT_PID_KI_KI_WIDTH                      16u
@@ -179,7 +179,7 @@
 
 /* BOOST_CFG, read-write */
 #define MRT_BOOST_CFG_OFFSET                     0x050u
-#define MRT_BOOST_CFG_RESET                      0x801E003Cu
+#define MRT_BOOST_CFG_RESET                      0x803C0064u
 #define MRT_BOOST_CFG_RW_MASK                    0x81FF01FFu
 #define MRT_BOOST_CFG_ON_SHIFT                   0u
 #define MRT_BOOST_CFG_ON_WIDTH                   9u
@@ -339,7 +339,7 @@
 
 /* OC_TOTAL_CFG, read-write */
 #define MRT_OC_TOTAL_CFG_OFFSET                  0x08Cu
-#define MRT_OC_TOTAL_CFG_RESET                   0x020807D0u
+#define MRT_OC_TOTAL_CFG_RESET                   0x02080BB8u
 #define MRT_OC_TOTAL_CFG_RW_MASK                 0x030FFFFFu
 #define MRT_OC_TOTAL_CFG_LIMIT_SHIFT             0u
 #define MRT_OC_TOTAL_CFG_LIMIT_WIDTH             16u

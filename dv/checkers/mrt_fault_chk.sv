@@ -79,41 +79,41 @@ module mrt_fault_chk
 
   // Move the rail only along legal transitions
   a_rail_legal :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q) move_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) move_legal)
   else $error("illegal rail transition from %0d to %0d", state_past, state);
 
   // Leave LATCHED only on a fault clear
   a_latched_exit :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       (state_past == RAIL_LATCHED && state != RAIL_LATCHED) |-> fault_clear_past)
   else $error("rail left LATCHED without a fault clear");
 
   // Keep the stages disabled outside SOFTSTART and REGULATE
   a_stages_off :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q) !rail_on |-> !stages_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) !rail_on |-> !stages_on)
   else $error("stages enabled in rail state %0d", state);
 
   // Raise power good exactly in REGULATE
   a_pgood :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       fault_ctrl_i.pgood == (state == RAIL_REGULATE))
   else $error("power good does not match REGULATE");
 
   // Raise the alert for a fault state or a filled log
   a_alert :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       fault_status_i.alert == (fault_state || (fault_status_i.level != '0)))
   else $error("alert does not match the rail state and log level");
 
   // Hold the log level within its depth
   a_level_bound :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       fault_status_i.level <= LogLevelW'(LogDepth))
   else $error("log level %0d above the depth", fault_status_i.level);
 
   // Saturate the dropped count, never wrapping
   a_dropped_saturates :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       fault_status_i.dropped >= dropped_past)
   else $error("dropped count went down from %0d", dropped_past);
 
@@ -141,25 +141,25 @@ module mrt_fault_chk
 
     // Give up only after three retries
     a_give_up_after_retries :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         fault_cal_i.give_up[l] |-> (retries_q[l] == (RetryW + 1)'(MaxRetries)))
     else $error("line %0d gave up after %0d retries", l, retries_q[l]);
 
     // Retry only below the limit
     a_retry_below_limit :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         fault_cal_i.retry[l] |-> (retries_q[l] < (RetryW + 1)'(MaxRetries)))
     else $error("line %0d retried past the limit", l);
 
     // Answer every failed attempt within eight cycles
     a_answer :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         failed |-> ##[1:AnswerCycles] (fault_cal_i.retry[l] || fault_cal_i.give_up[l]))
     else $error("line %0d failed attempt not answered", l);
 
     // Never answer both ways
     a_one_answer :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         !(fault_cal_i.retry[l] && fault_cal_i.give_up[l]))
     else $error("line %0d got a retry and a give-up together", l);
   end

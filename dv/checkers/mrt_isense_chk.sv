@@ -37,7 +37,7 @@ module mrt_isense_chk
   default clocking @(posedge clk_i);
   endclocking
 
-  default disable iff (!chk_active_q);
+  default disable iff (!rst_ni || !chk_active_q);
 
   // One multiplier use per cycle, and every request reaches it
   a_one_request :

@@ -63,7 +63,7 @@ module mrt_regs_chk
                    !apb_pready_o && !apb_pslverr_o && apb_prdata_o == '0 && !irq_o)
   else $error("APB response or interrupt active in reset");
 
-  default disable iff (!chk_active_q);
+  default disable iff (!rst_ni || !chk_active_q);
 
   // APB response
   a_ready_in_access :

@@ -117,86 +117,86 @@ module mrt_seq_chk
 
   // Start only on a request or under boost
   a_start_needs_request :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       starting |-> (request_past || boost_past))
   else $error("start without a pending request, a trigger or boost");
 
   // Start one phase at a time unless under boost
   a_single_start :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q) !$onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) !$onehot0(
       seq_out_i.start
   ) |-> boost_past)
   else $error("several starts in one cycle without boost");
 
   // Serve a request at once when a phase is pickable
   a_request_served :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       (request && (|pickable_i)) |=> starting)
   else $error("request not served although a phase was pickable");
 
   // Keep a request that finds no pickable phase
   a_request_kept :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       (request && !(|pickable_i) && rail_running) |=> seq_out_i.pending)
   else $error("request lost while no phase was pickable");
 
   // Start every pickable phase under boost
   a_boost_starts_all :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       boost_past |-> (seq_out_i.start == pickable_past))
   else $error("boost did not start every pickable phase");
 
   // Clear the pending flag only by a start or a rail stop
   a_pending_cleared_by_start :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       pending_fell |-> (starting || !running_past))
   else $error("pending request cleared without a start");
 
   // Keep the stage enables off while the stages are disabled
   a_stages_off :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q) !stages_past |-> (ps_en_i == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) !stages_past |-> (ps_en_i == '0))
   else $error("stage enabled while the stages were disabled");
 
   // Allow a timing commit only between requests
   a_timing_safe :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       (timing_safe_i && rail_on) |-> (!request && !starting))
   else $error("timing safe point with a request or a start");
 
   // Keep a phase active only while enabled and the rail runs
   a_active_enabled :
-  assert property (@(posedge clk_i) disable iff (!checks_on_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       (running_past || (seq_out_i.active == '0)) && ((seq_out_i.active & ~phase_en_past) == '0))
   else $error("phase active while disabled or while the rail is not running");
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
     // Start only an active, idle phase not started the cycle before
     a_start_active_idle :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         seq_out_i.start[p] |-> idle_active_past[p])
     else $error("start on phase %0d while inactive, busy or just started", p);
 
     // Respect the minimum off-time after pulse-done
     a_min_off :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         seq_out_i.start[p] |-> (since_done_q[p] >= off_required - 1'b1))
     else $error("phase %0d started before its minimum off-time", p);
 
     // Stage enable follows the active flag
     a_ps_en_active :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q) ps_en_i[p] |-> seq_out_i.active[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) ps_en_i[p] |-> seq_out_i.active[p])
     else $error("stage %0d enabled while its phase is inactive", p);
   end
 
   // Keep every enabled phase active without shedding
   if (!ENABLE_SHEDDING) begin : g_no_shed
     a_no_shed_events :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         (seq_out_i.shed == '0) && (seq_out_i.add == '0))
     else $error("add or shed event in a build without shedding");
 
     a_enabled_active :
-    assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         running_past |-> (seq_out_i.active == phase_en_past))
     else $error("an enabled phase is not active while the rail runs");
   end

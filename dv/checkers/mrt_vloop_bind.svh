@@ -18,7 +18,7 @@ bind mrt_vloop mrt_vloop_chk u_vloop_chk (
     .err_valid_q0_i   (adc_err_valid_q0),
     .err_sample_q0_i  (adc_err_sample_q0),
     .trig_above_i     (trig_above),
-    .trig_armed_i     (trig_armed_q),
+    .trig_armed_i     (trig_armed),
     .u_q3_i           (pid_trig_u_q3),
     .ramp_q4_i        (ramp_trig_ramp_q4),
     .pid_valid_q1_i   (u_pid.pid_valid_q1),

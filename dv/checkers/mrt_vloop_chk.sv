@@ -303,22 +303,13 @@ module mrt_vloop_chk
   assert property (vloop_seq_i.trigger |-> $past(RampW'(u_q3_i) > ramp_q4_i) && $past(trig_armed_i))
   else $error("trigger without u above the ramp while armed");
 
-  trigger_disarm_a :
-  assert property (vloop_seq_i.trigger |-> !trig_armed_i)
-  else $error("trigger left the comparator armed");
-
-  trigger_floor_a :
-  assert property (vloop_seq_i.trigger && trig_above_i |=> !trig_armed_i)
-  else $error("floor rearmed the comparator in the trigger cycle");
+  trigger_holdoff_a :
+  assert property (vloop_seq_i.trigger |=> !vloop_seq_i.trigger ##1 !vloop_seq_i.trigger)
+  else $error("trigger within two edges of the last one");
 
   trigger_rearm_a :
-  assert property (!trig_above_i |=> trig_armed_i)
-  else $error("comparator not rearmed after a cycle with u not above the ramp");
-
-  trigger_floor_rearm_a :
-  assert property (ramp2_acc_i == ramp2_floor_level && !vloop_seq_i.trigger |=>
-                   trig_armed_i || vloop_seq_i.trigger)
-  else $error("comparator not rearmed with term two at its floor");
+  assert property (vloop_seq_i.trigger |=> ##1 trig_armed_i)
+  else $error("comparator not armed again two edges after a trigger");
 
   trigger_latency_a :
   assert property (err_valid_q0_i ##3 (trig_above_i && running_i && trig_armed_i) |=>

@@ -584,14 +584,14 @@ package mrt_regs_layout_pkg;
       ref_cfg: RefCfgReset
   };
 
-  localparam reg_pid_kp_t PidKpReset = '{kp: CoefW'(256), default: '0};
-  localparam reg_pid_ki_t PidKiReset = '{ki: CoefW'(8), default: '0};
+  localparam reg_pid_kp_t PidKpReset = '{kp: CoefW'(1024), default: '0};
+  localparam reg_pid_ki_t PidKiReset = '{ki: CoefW'(4), default: '0};
   localparam reg_pid_kd_t PidKdReset = '{kd: CoefW'(0), default: '0};
   localparam reg_pid_int_limit_t PidIntLimitReset = '{limit: 16'd4096, default: '0};
   localparam reg_boost_cfg_t BoostCfgReset = '{
       en: 1'b1,
-      off: (ErrW - 1)'(30),
-      on: (ErrW - 1)'(60),
+      off: (ErrW - 1)'(60),
+      on: (ErrW - 1)'(100),
       default: '0
   };
   localparam reg_ramp1_cfg_t Ramp1CfgReset = '{leak: 4'd10, gain: 16'd21, default: '0};
@@ -645,7 +645,7 @@ package mrt_regs_layout_pkg;
   localparam reg_oc_total_cfg_t OcTotalCfgReset = '{
       response: RESP_HICCUP,
       count: 4'd8,
-      limit: TotW'(2000),
+      limit: TotW'(3000),
       default: '0
   };
   localparam reg_ot_cfg_t OtCfgReset = '{

@@ -145,7 +145,8 @@ module mrt_phase_seq
         limit_cfg_i.shed_dwell_us,
         limit_cfg_i.min_phases,
         ref_out_i.us_tick,
-        isense_out_i.total_filtered
+        isense_out_i.total_filtered,
+        cal_ready_i.ready
     };
   end
 
@@ -171,7 +172,9 @@ module mrt_phase_seq
 
   // Register eligibility for the next cycle's pick
   phase_mask_t eligible_d;
-  assign eligible_d = active_d & rotation & cal_ready_i.ready & ~isense_out_i.oc_phase_now &
+  // Line readiness gates only the return of a shed phase, inside the shed
+  // controller, so a coarse-only line retrying in the background still switches.
+  assign eligible_d = active_d & rotation & ~isense_out_i.oc_phase_now &
                       off_time_met & {NumPhases{fault_ctrl_i.stages_enable}};
 
   // Pick in rotation order from the registered eligibility

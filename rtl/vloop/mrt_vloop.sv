@@ -54,12 +54,10 @@ module mrt_vloop
 
   logic signed [      CtrlW-1:0] pid_trig_u_q3;
   logic signed [      RampW-1:0] ramp_trig_ramp_q4;
-  logic                          ramp_trig_floor_q3;
 
   logic                          trig_above;
-  logic                          trig_rearm;
-  logic                          trig_armed_en;
-  logic                          trig_armed_q;
+  logic                          trig_hold_q5;
+  logic                          trig_armed;
   logic                          vloop_seq_trigger_d;
   logic                          vloop_seq_trigger_q4;
 
@@ -154,26 +152,25 @@ module mrt_vloop
 
   // Build the ramp
   mrt_vloop_ramp u_ramp (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .running_i           (rail_running),
-      .trigger_i           (vloop_seq_trigger_q4),
-      .pulse_on_i          (ontime_out_i.on),
-      .phase_active_i      (seq_out_i.active),
-      .vin_avg_i           (ontime_out_i.vin_avg),
-      .ref_code_i          (ref_out_i.code),
-      .ramp1_gain_i        (loop_cfg_i.ramp1_gain),
-      .ramp1_leak_i        (loop_cfg_i.ramp1_leak),
-      .ramp2_start_i       (loop_cfg_i.ramp2_start),
-      .ramp2_slope_i       (loop_cfg_i.ramp2_slope),
-      .ramp2_floor_i       (loop_cfg_i.ramp2_floor),
-      .ramp_trig_ramp_q4_o (ramp_trig_ramp_q4),
-      .ramp_trig_floor_q3_o(ramp_trig_floor_q3)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .running_i          (rail_running),
+      .trigger_i          (vloop_seq_trigger_q4),
+      .pulse_on_i         (ontime_out_i.on),
+      .phase_active_i     (seq_out_i.active),
+      .vin_avg_i          (ontime_out_i.vin_avg),
+      .ref_code_i         (ref_out_i.code),
+      .ramp1_gain_i       (loop_cfg_i.ramp1_gain),
+      .ramp1_leak_i       (loop_cfg_i.ramp1_leak),
+      .ramp2_start_i      (loop_cfg_i.ramp2_start),
+      .ramp2_slope_i      (loop_cfg_i.ramp2_slope),
+      .ramp2_floor_i      (loop_cfg_i.ramp2_floor),
+      .ramp_trig_ramp_q4_o(ramp_trig_ramp_q4)
   );
 
   // Compare the control against the ramp
   assign trig_above          = RampW'(pid_trig_u_q3) > ramp_trig_ramp_q4;
-  assign vloop_seq_trigger_d = trig_above && rail_running && trig_armed_q;
+  assign vloop_seq_trigger_d = trig_above && rail_running && trig_armed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,20 +180,20 @@ module mrt_vloop
     end
   end
 
-  // Disarm at a trigger, rearm below the ramp or at the floor
-  // The floor is ignored in the trigger cycle itself. The registered ramp
-  // still shows the floor for two cycles after a trigger, and a rearm there
-  // would give a second trigger two cycles after the first.
-  assign trig_rearm    = !trig_above || (ramp_trig_floor_q3 && !vloop_seq_trigger_q4);
-  assign trig_armed_en = vloop_seq_trigger_d || trig_rearm;
-
+  // Hold off the two edges after a trigger
+  // The registered ramp shows the restarted term two only from then on, and a
+  // comparison against the old ramp would chatter near the crossing. Holding
+  // off for a fixed time, instead of until the comparison goes false, keeps
+  // triggers coming while the control stays far above the ramp.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_armed_q <= 1'b1;
-    end else if (trig_armed_en) begin
-      trig_armed_q <= !vloop_seq_trigger_d;
+      trig_hold_q5 <= 1'b0;
+    end else begin
+      trig_hold_q5 <= vloop_seq_trigger_q4;
     end
   end
+
+  assign trig_armed                 = !vloop_seq_trigger_q4 && !trig_hold_q5;
 
   // Drive the outputs
   assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;

@@ -21,8 +21,7 @@ module mrt_vloop_ramp
     input  logic signed [Ramp2LevelW-1:0] ramp2_start_i,
     input  logic        [Ramp2SlopeW-1:0] ramp2_slope_i,
     input  logic signed [Ramp2LevelW-1:0] ramp2_floor_i,
-    output logic signed [      RampW-1:0] ramp_trig_ramp_q4_o,
-    output logic                          ramp_trig_floor_q3_o
+    output logic signed [      RampW-1:0] ramp_trig_ramp_q4_o
 );
 
   localparam int unsigned PhaseCountW = PhaseIdxW + 1;
@@ -142,8 +141,6 @@ module mrt_vloop_ramp
       ramp2_acc_q3 <= ramp2_acc_d;
     end
   end
-
-  assign ramp_trig_floor_q3_o = (ramp2_acc_q3 == ramp2_floor_level);
 
   // Register the ramp sum
   assign ramp_sum_d = RampW'(ramp1_acc_q3 >>> Ramp1Shift) + RampW'(ramp2_acc_q3 >>> Ramp2FracW);
