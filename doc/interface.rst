@@ -990,8 +990,9 @@ With the rail in OFF every masked line is calibrated. With the rail on,
 masked phases that are active are skipped and shown in CAL_STATUS.SKIPPED,
 and the rest are calibrated. A line already calibrating is left alone.
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
-CAL_STATUS.DONE is high when no line is busy and at least one attempt has
-finished since reset.
+CAL_STATUS.DONE is high when no line is busy and at least one line has passed
+or given up. STATUS.CAL_DONE shows instead that the startup calibration of the
+rail has ended, which releases soft-start.
 
 Current sense
 -------------

@@ -79,14 +79,14 @@ module mrt_regs_read
   always_comb begin
     cal_entry_t entry;
 
-    cal_status_word         = '0;
-    cal_status_word.busy    = cal_status_i.busy;
-    cal_status_word.done    = cal_status_i.all_done;
+    cal_status_word = '0;
+    cal_status_word.busy = cal_status_i.busy;
+    cal_status_word.done    = (cal_status_i.busy == '0) && ((cal_status_i.passed | cal_status_i.failed) != '0);
     cal_status_word.skipped = cal_status_i.skipped;
 
-    cal_result_word         = '0;
-    cal_result_word.passed  = cal_status_i.passed;
-    cal_result_word.failed  = cal_status_i.failed;
+    cal_result_word = '0;
+    cal_result_word.passed = cal_status_i.passed;
+    cal_result_word.failed = cal_status_i.failed;
 
     for (int line = 0; line < NumLines; line++) begin
       entry                         = cal_entry_t'(cal_status_i.table_entries[line]);

@@ -1,0 +1,1220 @@
+// Murter-COT reference model
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <ostream>
+
+#include "mrt_model_impl.h"
+
+namespace mrt {
+
+namespace {
+
+constexpr size_t kSamplesKept = 160;
+constexpr size_t kPulsesKept = 8;
+constexpr size_t kNotesKept = 12;
+constexpr uint64_t kSettleCycles = 3;
+constexpr uint64_t kReadWindow = 4;
+constexpr uint64_t kReleaseSlack = 4;
+constexpr uint64_t kPgoodSlack = 2;
+constexpr uint64_t kLatencyLimit = 8;
+constexpr uint64_t kLatencySearch = 10;
+constexpr uint32_t kTrimReset = 32;
+constexpr int kSecondBadPulse = 2;
+constexpr int kEopRecentKept = 8;
+
+// Interleave: spacing within half the running mean either way, a bench
+// figure because the specification gives none
+constexpr uint64_t kSteadyCycles = 256;
+constexpr double kSpacingTolerance = 0.5;
+constexpr double kSpacingAverage = 16.0;
+constexpr int kSpacingWarmup = 16;
+constexpr uint64_t kRegulateSettle = 40000;
+constexpr int kHeldSamples = 2;
+
+// Commit bookkeeping: the current-sense group, and the values COMMIT_PENDING may read
+constexpr int kSenseGroup = 2;
+constexpr uint64_t kSenseCommitLimit = 40;
+constexpr int kPendingZero = 1;
+constexpr int kPendingOne = 2;
+
+bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
+
+int popcount(uint32_t word) { return __builtin_popcount(word); }
+
+std::string format(const char* pattern, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(buffer, sizeof(buffer), pattern, args);
+  va_end(args);
+  return buffer;
+}
+
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+}  // namespace
+
+const char* rail_state_name(RailState state) {
+  switch (state) {
+    case RailState::kOff:
+      return "OFF";
+    case RailState::kCalibrate:
+      return "CALIBRATE";
+    case RailState::kSoftstart:
+      return "SOFTSTART";
+    case RailState::kRegulate:
+      return "REGULATE";
+    case RailState::kFaultOff:
+      return "FAULT_OFF";
+    case RailState::kHiccupWait:
+      return "HICCUP_WAIT";
+    case RailState::kLatched:
+      return "LATCHED";
+    case RailState::kFault:
+      return "FAULT (kind not yet read)";
+  }
+  return "?";
+}
+
+std::unique_ptr<ReferenceModel> make_reference_model(const ModelOptions& options) {
+  return std::make_unique<Model>(options);
+}
+
+Model::Model(const ModelOptions& options) : options_(options) {
+  options_.lookahead = std::max(options_.lookahead, 4);
+  trim_before_.fill(kTrimReset);
+  reset_state();
+}
+
+void Model::progress(const std::string& text) {
+  if (options_.progress != nullptr) *options_.progress << "[model] " << text << "\n";
+}
+
+void Model::resync(const std::string& kind, const std::string& detail) {
+  if (resyncs_[kind]++ < 3 && notes_.size() < kNotesKept) notes_.push_back("resynchronized " + kind + ": " + detail);
+  progress("resynchronized " + kind + ": " + detail);
+}
+
+// Samples
+
+const PortSample* Model::sample(uint64_t edge) const {
+  if (!started_ || edge < first_sample_ || edge >= first_sample_ + samples_.size()) return nullptr;
+  return &samples_[edge - first_sample_];
+}
+
+bool Model::reset_low(uint64_t edge) const {
+  const PortSample* item = sample(edge);
+  return item == nullptr || !item->rst_n;
+}
+
+bool Model::functional(uint64_t edge) const {
+  return edge >= 2 && !reset_low(edge - 2) && !reset_low(edge - 1) && !reset_low(edge);
+}
+
+void Model::on_edge(const PortSample& incoming) {
+  if (!started_) {
+    started_ = true;
+    first_sample_ = incoming.cycle;
+    next_step_ = incoming.cycle;
+  }
+  if (incoming.cycle != first_sample_ + samples_.size()) {
+    notes_.push_back(format("sample for edge %llu arrived out of order; the model restarted its history",
+                            ull(incoming.cycle)));
+    samples_.clear();
+    first_sample_ = incoming.cycle;
+    next_step_ = incoming.cycle;
+  }
+  samples_.push_back(incoming);
+  observe(incoming);
+  while (next_step_ + static_cast<uint64_t>(options_.lookahead) <= incoming.cycle) step(next_step_++);
+  while (samples_.size() > kSamplesKept) {
+    samples_.pop_front();
+    ++first_sample_;
+  }
+}
+
+void Model::on_pwm(const PwmEdge& edge) {
+  const int phase = edge.phase;
+  if (phase < 0 || phase >= kNumPhases) return;
+  if (edge.rising) {
+    last_rise_ps_[phase] = edge.time_ps;
+    if (open_[phase].has_value() && open_[phase]->rise_seen) ++open_[phase]->extra_rises;
+  } else {
+    last_fall_ps_[phase] = edge.time_ps;
+  }
+}
+
+// Immediate observation of pulses
+
+void Model::observe(const PortSample& now) {
+  if (!now.rst_n) {
+    for (int phase = 0; phase < kNumPhases; ++phase) {
+      open_[phase].reset();
+      pwm_before_[phase] = launch_before_[phase] = enable_before_[phase] = false;
+      tap_before_[phase] = 0;
+      phase_fine_[phase] = false;
+      bad_run_[phase] = 0;
+      demoted_[phase] = false;
+    }
+    trim_before_.fill(kTrimReset);
+    ring_before_.fill(0);
+    return;
+  }
+  for (int phase = 0; phase < kNumPhases; ++phase) observe_phase(now, phase);
+  observe_trims(now);
+}
+
+void Model::observe_phase(const PortSample& now, int phase) {
+  const uint64_t cycle = now.cycle - 1;
+  const bool pwm = bit(now.pwm, phase);
+  const bool launch = bit(now.launch, phase);
+  const bool enable = bit(now.ps_en, phase);
+  auto& recent = eop_recent_[phase];
+  recent.push_back(bit(now.eop, phase));
+  while (recent.size() > kEopRecentKept) recent.pop_front();
+
+  if (open_[phase].has_value()) {
+    SeenPulse& pulse = *open_[phase];
+
+    // Launch, and the end-of-pulse input around it
+    if (launch && !pulse.launched && !pulse.ended) {
+      pulse.launched = true;
+      pulse.launch = cycle;
+      pulse.count = static_cast<int>(cycle - pulse.start);
+      pulse.fine = true;
+      pulse.tap_at_launch = now.tap[phase];
+      pulse.launch_cycles = 1;
+      const size_t size = recent.size();
+      for (int index = 0; index < 4 && size >= 4; ++index) pulse.eop_samples[index] = recent[size - 4 + index];
+      pulse.eop_samples_seen = size >= 4 ? 4 : 0;
+    } else if (launch && pulse.launched) {
+      if (cycle == pulse.launch + static_cast<uint64_t>(pulse.launch_cycles)) {
+        ++pulse.launch_cycles;
+      } else {
+        pulse.launch_split = true;
+      }
+    }
+    if (pulse.launched && pulse.eop_samples_seen == 4 && cycle == pulse.launch + 1) {
+      pulse.eop_samples[4] = bit(now.eop, phase);
+      pulse.eop_samples_seen = 5;
+    }
+
+    // End of the pulse
+    if (!pulse.ended && !pwm) {
+      pulse.ended = true;
+      pulse.end = cycle;
+      if (!pulse.launched) {
+        pulse.count = static_cast<int>(cycle - pulse.start);
+        pulse.fine = false;
+        pulse.cut_by_stage = !enable && enable_before_[phase];
+      }
+      pulse.fall_ps = last_fall_ps_[phase];
+      pulse.fall_seen = pulse.rise_seen && last_fall_ps_[phase] > pulse.rise_ps;
+    }
+
+    // Stages dropped with the pulse high: the pulse must be cut at that edge
+    if (!enable && enable_before_[phase] && pwm_before_[phase]) {
+      checks_.stage_cut.score(!pwm, format("phase %d: stages off in cycle %llu, pwm still high", phase, ull(cycle)));
+      pulse.cut_by_stage = true;
+    }
+
+    // Trim must hold from the start to the pulse-done
+    const bool before_done = pulse.count < 0 || cycle <= pulse.done();
+    if (before_done && now.trim[phase] != pulse.trim_at_start && !pulse.trim_moved) {
+      pulse.trim_moved = true;
+      pulse.trim_detail = format("phase %d start %llu: trim %u -> %u in cycle %llu", phase, ull(pulse.start),
+                                 pulse.trim_at_start, now.trim[phase], ull(cycle));
+    }
+
+    const bool finished = pulse.ended && ((pulse.launched && cycle >= pulse.launch + kVerdictEdges + 1) ||
+                                          (!pulse.launched && cycle >= pulse.end + kVerdictEdges));
+    if (finished) close_pulse(phase, cycle);
+  }
+
+  // A launch belongs to the count edge of a pulse on a line that is not ringing
+  if (launch && !launch_before_[phase]) {
+    const bool in_pulse = open_[phase].has_value() && open_[phase]->launched && open_[phase]->launch == cycle;
+    const bool ringing = bit(now.ring_en, phase);
+    checks_.launch_fine_only.score(in_pulse && !ringing && !demoted_[phase],
+                                   format("phase %d launch in cycle %llu: %s", phase, ull(cycle),
+                                          !in_pulse ? "no pulse at its count edge"
+                                          : ringing ? "ring enabled"
+                                                    : "phase put in coarse-only mode by two bad pulses"));
+    ++launches_seen_;
+  }
+
+  // New pulse
+  if (pwm && !pwm_before_[phase]) {
+    if (open_[phase].has_value()) close_pulse(phase, cycle);
+    SeenPulse pulse;
+    pulse.phase = phase;
+    pulse.start = cycle;
+    pulse.tap_at_start = now.tap[phase];
+    pulse.trim_at_start = now.trim[phase];
+    pulse.rise_ps = last_rise_ps_[phase];
+    pulse.rise_seen = last_rise_ps_[phase] + static_cast<uint64_t>(kCyclePs) > now.time_ps - static_cast<uint64_t>(kCyclePs);
+    pulse.demoted_at_start = demoted_[phase];
+    pulse.tap_moved = now.tap[phase] != tap_before_[phase];
+    open_[phase] = pulse;
+  } else if (now.tap[phase] != tap_before_[phase]) {
+    checks_.tap_hold.score(false, format("phase %d: tap %u -> %u in cycle %llu with no start", phase,
+                                         tap_before_[phase], now.tap[phase], ull(cycle)));
+  }
+  pwm_before_[phase] = pwm;
+  tap_before_[phase] = now.tap[phase];
+  launch_before_[phase] = launch;
+  enable_before_[phase] = enable;
+}
+
+void Model::close_pulse(int phase, uint64_t cycle) {
+  SeenPulse pulse = *open_[phase];
+  open_[phase].reset();
+  pulse.closed = true;
+  pulse.close_cycle = cycle;
+
+  // The tap moves only at a fine-mode start
+  if (pulse.tap_moved) {
+    checks_.tap_hold.score(pulse.launched || pulse.cut_by_stage,
+                           format("phase %d start %llu: tap moved to %u at a coarse-only start", phase,
+                                  ull(pulse.start), pulse.tap_at_start));
+  }
+
+  // Verdict as the synchronizer sees the end-of-pulse input; a cut pulse has none
+  if (pulse.launched && pulse.eop_samples_seen == 5 && !pulse.cut_by_stage) {
+    const bool early = pulse.eop_samples[0];
+    const bool missing = !(pulse.eop_samples[1] || pulse.eop_samples[2] || pulse.eop_samples[3] ||
+                           pulse.eop_samples[4]);
+    bad_run_[phase] = (early || missing) ? bad_run_[phase] + 1 : 0;
+    if (bad_run_[phase] >= kSecondBadPulse && !demoted_[phase]) {
+      demoted_[phase] = true;
+      progress(format("phase %d: second bad pulse in a row at start %llu, coarse-only expected", phase,
+                      ull(pulse.start)));
+    }
+  }
+  phase_fine_[phase] = pulse.launched;
+  if (!pulse.launched) ++coarse_seen_;
+  history_[phase].push_back(pulse);
+  while (history_[phase].size() > kPulsesKept) history_[phase].pop_front();
+}
+
+void Model::observe_trims(const PortSample& now) {
+  const uint64_t cycle = now.cycle - 1;
+  for (int line = 0; line < kNumLines; ++line) {
+    const bool ring = bit(now.ring_en, line);
+    if (ring) ring_activity_[line] = cycle;
+    if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
+      recalibrated_at_[line] = cycle;
+      demoted_[line] = false;
+      bad_run_[line] = 0;
+    }
+    ring_before_[line] = ring ? 1 : 0;
+
+    // A fine-mode phase moves its trim one code at a time
+    const uint32_t trim = now.trim[line];
+    if (trim != trim_before_[line] && line < kNumPhases && phase_fine_[line] && bit(now.ps_en, line) && !ring) {
+      const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
+      checks_.trim_step.score(std::abs(step) <= 1, format("line %d fine: trim %u -> %u in cycle %llu", line,
+                                                          trim_before_[line], trim, ull(cycle)));
+    }
+    trim_before_[line] = trim;
+  }
+}
+
+// Lagged step
+
+void Model::reset_state() {
+  registers_.reset();
+  loop_.reset();
+  rail_ = RailState::kOff;
+  rail_since_ = 0;
+  code_ = 0;
+  tick_locked_ = false;
+  pending_ = false;
+  pending_before_ = false;
+  trigger_before_ = false;
+  rotation_ = kNumPhases - 1;
+  last_picks_ = 0;
+  vin_avg_ = kVinAvgReset;
+  vin_sum_ = 0;
+  vin_count_ = 0;
+  vin_update_.reset();
+  access_cycles_ = 0;
+  release_due_ = false;
+  release_scored_ = false;
+  release_known_ = false;
+  pgood_entry_open_ = false;
+  stages_before_ = false;
+  latency_watch_.clear();
+  sense_.reset();
+  pending_history_.clear();
+  ss_done_ = false;
+  table_valid_.fill(false);
+  count_valid_.fill(false);
+}
+
+void Model::check_reset_values(const PortSample& now) {
+  bool trims = true;
+  for (uint32_t trim : now.trim) trims = trims && trim == kTrimReset;
+  bool taps = true;
+  for (uint32_t tap : now.tap) taps = taps && tap == 0;
+  const bool good = now.pwm == 0 && now.launch == 0 && now.ring_en == 0 && now.ps_en == 0 && trims && taps &&
+                    now.dac_code == 0 && !now.pgood && !now.fault_alert && !now.irq && !now.pready &&
+                    now.prdata == 0 && !now.pslverr;
+  checks_.reset_values.score(good, format("edge %llu in reset: pwm=%02x launch=%02x ring=%03x en=%02x dac=%u pgood=%d "
+                                          "alert=%d irq=%d pready=%d prdata=%08x pslverr=%d trims%s taps%s",
+                                          ull(now.cycle), now.pwm, now.launch, now.ring_en, now.ps_en, now.dac_code,
+                                          now.pgood, now.fault_alert, now.irq, now.pready, now.prdata, now.pslverr,
+                                          trims ? " 32" : " not 32", taps ? " 0" : " not 0"));
+}
+
+void Model::step(uint64_t edge) {
+  const PortSample* now = sample(edge);
+  if (now == nullptr) return;
+  ++edges_stepped_;
+  stepping_edge_ = edge;
+
+  // Reset values while the core is held or just released. The outputs of the
+  // first sampled cycle come before any edge with reset low, so they are
+  // random in a simulation that starts from random state.
+  if (reset_low(edge - 1) && sample(edge - 1) != nullptr) reset_seen_ = true;
+  if (reset_seen_ && (reset_low(edge) || !functional(edge - 1))) check_reset_values(*now);
+  if (functional(edge) && !functional(edge - 1)) release_edge_ = edge;
+  if (now->psel && !now->penable) setup_edge_ = edge;
+  if (!functional(edge)) {
+    reset_state();
+    setup_edge_ = 0;
+    return;
+  }
+  const uint64_t cycle = edge - 1;
+
+  // Histories of cycle t = edge - 1, before this edge's updates
+  ref_history_.record(cycle, now->dac_code);
+  vid_history_.record(cycle, registers_.live(reg::kVidTarget) & 0xFFF);
+  tsw_history_.record(cycle, registers_.live(reg::kTsw) & 0xFFFF);
+  const uint32_t pulse_cfg = registers_.live(reg::kPulseCfg);
+  min_on_history_.record(cycle, (pulse_cfg >> 16) & 0x1FF);
+  min_off_history_.record(cycle, pulse_cfg & 0xFF);
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const uint32_t word = registers_.live(phase < 4 ? reg::kInsOffsetLo : reg::kInsOffsetHi);
+    offset_history_[phase].record(cycle, (word >> (8 * (phase % 4))) & 0x1F);
+  }
+
+  // Input voltage average of cycle t
+  if (vin_update_.has_value() && vin_update_->first <= cycle) {
+    vin_avg_ = vin_update_->second;
+    vin_update_.reset();
+  }
+  vin_history_.record(cycle, vin_avg_);
+
+  // Loop registers of this edge
+  const PortSample* ahead = sample(edge + 1);
+  const PortSample* sampled = sample(cycle);
+  LoopCycle loop_cycle;
+  loop_cycle.sample_valid = sampled != nullptr && sampled->adc_valid && functional(cycle);
+  loop_cycle.sample = sampled != nullptr ? sampled->adc_sample : 0;
+  loop_cycle.running = ahead != nullptr && ahead->ps_en != 0;
+  loop_cycle.regulate = now->pgood;
+  if (edge >= 3) {
+    const uint64_t past = edge - 3;
+    const PortSample* active = sample(edge - 1);
+    const int64_t flops = flops_set(past);
+    const int64_t actives = active != nullptr ? popcount(active->ps_en) : 0;
+    loop_cycle.ripple = flops * int64_t{vin_history_.at(past)} - actives * int64_t{ref_history_.at(past) >> 3};
+  }
+  loop_.set_edge(cycle);
+  const bool trigger = loop_.step(loop_config(registers_), loop_cycle);
+
+  // Sequencer pick of cycle `edge`, scored against the starts two edges on
+  sequence(edge, trigger);
+
+  // Commit applies, the current-sense set of cycle t, then the APB transfer of this edge
+  apply_commits(edge);
+  offer_sense_set(edge);
+  apb(edge);
+
+  // Vin samples registered at this edge
+  if (now->vin_valid) {
+    vin_sum_ += now->vin_sample & 0xFFF;
+    if (++vin_count_ == 4) {
+      vin_update_ = std::make_pair(edge + static_cast<uint64_t>(options_.vin_avg_lag), vin_sum_ >> 2);
+      vin_sum_ = 0;
+      vin_count_ = 0;
+    }
+  }
+
+  track_rail(edge);
+  score_pulses(edge);
+  score_latency(edge);
+  pending_before_ = pending_;
+  trigger_before_ = loop_.trigger();
+}
+
+// Sequencer
+
+uint32_t Model::observed_starts(uint64_t cycle) const {
+  uint32_t starts = 0;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    if (open_[phase].has_value() && open_[phase]->start == cycle) starts |= 1u << phase;
+    for (const auto& pulse : history_[phase]) {
+      if (pulse.start == cycle) starts |= 1u << phase;
+    }
+  }
+  return starts;
+}
+
+bool Model::busy_in(int phase, uint64_t cycle) const {
+  auto busy = [cycle](const SeenPulse& pulse) {
+    if (pulse.start > cycle) return false;
+    if (pulse.count < 0) return true;
+    return cycle < pulse.done();
+  };
+  if (open_[phase].has_value() && busy(*open_[phase])) return true;
+  for (const auto& pulse : history_[phase]) {
+    if (busy(pulse)) return true;
+  }
+  return false;
+}
+
+uint64_t Model::earliest_start(int phase, uint64_t cycle) const {
+  const uint32_t min_off = std::max<uint32_t>(registers_.live(reg::kPulseCfg) & 0xFF, kMinOffFloor);
+  uint64_t earliest = 0;
+  auto take = [&](const SeenPulse& pulse) {
+    if (pulse.start > cycle) return;
+    if (pulse.count < 0) {
+      earliest = UINT64_MAX;
+    } else if (earliest != UINT64_MAX) {
+      earliest = std::max(earliest, pulse.done() + min_off);
+    }
+  };
+  for (const auto& pulse : history_[phase]) take(pulse);
+  if (open_[phase].has_value()) take(*open_[phase]);
+  return earliest;
+}
+
+int Model::flops_set(uint64_t cycle) const {
+  int count = 0;
+  auto set_in = [cycle](const SeenPulse& pulse) {
+    if (pulse.start > cycle) return false;
+    if (pulse.launched) return cycle < pulse.launch + kLaunchHoldEdges && !(pulse.cut_by_stage && cycle >= pulse.end);
+    if (pulse.ended) return cycle < pulse.end;
+    return true;
+  };
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    bool set = open_[phase].has_value() && set_in(*open_[phase]);
+    for (const auto& pulse : history_[phase]) set = set || set_in(pulse);
+    count += set ? 1 : 0;
+  }
+  return count;
+}
+
+void Model::sequence(uint64_t edge, bool trigger) {
+  const uint64_t cycle = edge;
+  const PortSample* enables = sample(cycle + 1);
+  const bool running = enables != nullptr && enables->ps_en != 0;
+  const bool request = pending_ || trigger;
+  const bool boost = loop_.boost();
+
+  // Pickable phases of this cycle; line readiness plays no part
+  uint32_t pickable = 0;
+  const uint32_t over_limit = sense_.over_limit_before(cycle);
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const bool enabled = enables != nullptr && bit(enables->ps_en, phase);
+    const bool free =
+        !busy_in(phase, cycle - 1) && !bit(last_picks_, phase) && cycle + 2 >= earliest_start(phase, cycle + 1);
+    if (enabled && !bit(over_limit, phase) && free) pickable |= 1u << phase;
+  }
+
+  // Rotation from the phase after the last start
+  uint32_t picks = 0;
+  if (boost) {
+    picks = pickable;
+  } else if (request) {
+    for (int offset = 1; offset <= kNumPhases; ++offset) {
+      const int phase = (rotation_ + offset) % kNumPhases;
+      if (bit(pickable, phase)) {
+        picks = 1u << phase;
+        break;
+      }
+    }
+  }
+
+  // Against the starts that the ports show two edges later
+  const uint32_t observed = observed_starts(cycle + 2);
+  if (picks != 0 || observed != 0) {
+    const std::string detail = format("pick cycle %llu: predicted %02x, seen %02x (request %d, pending %d, boost %d, "
+                                      "pickable %02x, u %d, ramp %d)",
+                                      ull(cycle), picks, observed, request, pending_, boost, pickable, loop_.u(),
+                                      loop_.ramp());
+    checks_.start_edge.score((picks != 0) == (observed != 0), detail);
+    if (picks != 0 && observed != 0) checks_.start_phase.score(picks == observed, detail);
+    if (picks != observed) resync("start", detail);
+  }
+
+  // Resynchronize on what the ports show
+  bool new_pending = false;
+  if (observed != 0) {
+    if (!request && !boost) loop_.override_trigger(true);
+    int last = rotation_;
+    for (int offset = 1; offset <= kNumPhases; ++offset) {
+      const int phase = (rotation_ + offset) % kNumPhases;
+      if (bit(observed, phase)) last = phase;
+    }
+    rotation_ = last;
+  } else if (picks != 0 && !boost && trigger && !pending_) {
+    loop_.override_trigger(false);
+  } else {
+    new_pending = request && !boost && running;
+  }
+  if (cycle >= options_.trace_from && cycle <= options_.trace_to && options_.progress != nullptr) {
+    *options_.progress << format("[model] cycle %llu: u %d ramp %d trigger %d pending %d boost %d pickable %02x "
+                                 "picks %02x seen %02x integrator %lld A1 %lld A2 %lld\n",
+                                 ull(cycle), loop_.u(), loop_.ramp(), trigger, pending_, boost, pickable, picks,
+                                 observed, static_cast<long long>(loop_.integrator()),
+                                 static_cast<long long>(loop_.ramp_one()), static_cast<long long>(loop_.ramp_two()));
+  }
+  pending_ = new_pending;
+  last_picks_ = observed;
+  check_interleave(cycle + 2, observed, boost);
+
+  // A trigger from a new PID output starts the latency watch
+  if (loop_.trigger_from_sample() && pickable != 0) latency_watch_.push_back({loop_.trigger_sample_edge(), edge});
+}
+
+void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
+  if (observed == 0) return;
+  const uint64_t from = start > kSteadyCycles ? start - kSteadyCycles : 0;
+  const bool steady = rail_ == RailState::kRegulate && start >= rail_since_ + kRegulateSettle && !boost &&
+                      popcount(observed) == 1 && ref_history_.in_window(from, start - 2).size() == 1;
+  const int phase = __builtin_ctz(observed);
+  if (!steady || interleave_phase_ < 0) {
+    interleave_phase_ = steady ? phase : -1;
+    interleave_cycle_ = start;
+    return;
+  }
+
+  // Next active phase in rotation, and spacing against the running mean
+  const PortSample* enables = sample(start);
+  const uint32_t active = enables != nullptr ? enables->ps_en : 0;
+  int expected = phase;
+  for (int offset = 1; offset <= kNumPhases; ++offset) {
+    const int next = (interleave_phase_ + offset) % kNumPhases;
+    if (bit(active, next)) {
+      expected = next;
+      break;
+    }
+  }
+  interleave_possible_ = true;
+  const double spacing = static_cast<double>(start - interleave_cycle_);
+  bool even = true;
+  if (spacing_count_ >= kSpacingWarmup) {
+    even = spacing >= spacing_mean_ * (1.0 - kSpacingTolerance) && spacing <= spacing_mean_ * (1.0 + kSpacingTolerance);
+  }
+  checks_.interleave.score(phase == expected && even,
+                           format("start %llu on phase %d after phase %d (expected %d), spacing %.0f cycles against "
+                                  "a mean of %.1f",
+                                  ull(start), phase, interleave_phase_, expected, spacing, spacing_mean_));
+  spacing_mean_ = spacing_count_ == 0 ? spacing : spacing_mean_ + (spacing - spacing_mean_) / kSpacingAverage;
+  ++spacing_count_;
+  interleave_phase_ = phase;
+  interleave_cycle_ = start;
+}
+
+void Model::score_latency(uint64_t edge) {
+  while (!latency_watch_.empty()) {
+    const LatencyWatch watch = latency_watch_.front();
+    if (watch.trigger_edge + kLatencySearch > edge) break;
+    latency_watch_.pop_front();
+    for (uint64_t start = watch.trigger_edge + 2; start <= watch.trigger_edge + kLatencySearch; ++start) {
+      if (observed_starts(start) == 0) continue;
+      const uint64_t latency = start - watch.sample_edge;
+      max_latency_ = std::max(max_latency_, static_cast<int>(latency));
+      checks_.sample_latency.score(latency <= kLatencyLimit,
+                                   format("sample registered at edge %llu, pulse at edge %llu: %llu cycles",
+                                          ull(watch.sample_edge), ull(start), ull(latency)));
+      break;
+    }
+  }
+}
+
+// Registers
+
+void Model::apply_commits(uint64_t edge) {
+  if (!registers_.any_pending()) return;
+  const PortSample* now = sample(edge);
+  const uint64_t cycle = edge - 1;
+  const bool running_state = rail_ == RailState::kSoftstart || rail_ == RailState::kRegulate;
+  const bool start_strobe = observed_starts(edge) != 0;
+
+  // The current-sense group is taken here at the first set that will be
+  // accepted. With no active phase it may apply earlier, which only the
+  // COMMIT_PENDING check allows for, because no set sees the difference.
+  const bool set_accepted =
+      now->isns_valid && (!sense_.any_accepted() || cycle >= sense_.last_accepted() + SenseModel::kIgnoreCycles);
+  const bool safe[kGroupCount] = {
+      now->adc_valid || !running_state,
+      (!pending_before_ && !trigger_before_ && !start_strobe) || !running_state,
+      set_accepted || edge > commit_edge_ + kSenseCommitLimit,
+      true,
+  };
+  for (int group = 0; group < kGroupCount; ++group) {
+    if (registers_.pending(group) && safe[group]) registers_.apply(group);
+  }
+}
+
+void Model::offer_sense_set(uint64_t edge) {
+  const PortSample* now = sample(edge);
+  const PortSample* next = sample(edge + 1);
+  if (now == nullptr || !now->isns_valid) return;
+  const uint32_t active = next != nullptr ? next->ps_en : 0;
+  sense_.offer(edge - 1, now->isns_sample, active, sense_config(registers_));
+}
+
+int Model::pending_allowed() const {
+  bool others = false;
+  for (int group = 0; group < kGroupCount; ++group) {
+    if (group != kSenseGroup && registers_.pending(group)) others = true;
+  }
+  if (others) return kPendingOne;
+  if (!registers_.pending(kSenseGroup)) return kPendingZero;
+
+  // Definitely pending while a phase is active or the last set is being worked
+  const PortSample* now = sample(stepping_edge_);
+  const PortSample* ahead = sample(stepping_edge_ + 1);
+  const uint64_t cycle = stepping_edge_ - 1;
+  const bool active = (now != nullptr && now->ps_en != 0) || (ahead != nullptr && ahead->ps_en != 0);
+  const bool working = sense_.any_accepted() && cycle <= sense_.last_accepted() + SenseModel::kIgnoreCycles;
+  return active || working ? kPendingOne : kPendingZero | kPendingOne;
+}
+
+void Model::record_pending() {
+  pending_history_.push_back(pending_allowed());
+  while (pending_history_.size() > kReadWindow + 2) pending_history_.pop_front();
+}
+
+void Model::apb(uint64_t edge) {
+  const PortSample* now = sample(edge);
+  const bool access = now->psel && now->penable;
+  if (now->psel && !now->penable) setup_edge_ = edge;
+  if (!access) {
+    access_cycles_ = 0;
+    record_pending();
+    return;
+  }
+  ++access_cycles_;
+  if (!now->pready) {
+    record_pending();
+    return;
+  }
+
+  // A transfer whose setup phase fell in reset is outside the protocol
+  if (setup_edge_ < release_edge_ || setup_edge_ == 0) {
+    access_cycles_ = 0;
+    if (skipped_transfers_++ == 0) {
+      notes_.push_back(format("transfer at %03x completed at edge %llu had its setup phase while the core was in "
+                              "reset; not scored",
+                              now->paddr, ull(edge)));
+    }
+    return;
+  }
+
+  // A completed transfer, one wait state expected
+  checks_.apb_protocol.score(access_cycles_ == 2, format("transfer at %03x ended after %d access cycles",
+                                                          now->paddr, access_cycles_));
+  access_cycles_ = 0;
+  const uint32_t address = now->paddr & 0xFFF;
+  if (now->pwrite) {
+    const uint32_t rail_before = registers_.shadow(reg::kCtrl) & reg::kRailEnBit;
+    const uint32_t ref_before = registers_.shadow(reg::kRefCfg);
+    const bool error = registers_.write(address, now->pwdata, now->pstrb);
+    if (registers_.commit_written()) {
+      commit_edge_ = edge;
+      registers_.clear_commit_written();
+    }
+    checks_.apb_error.score(now->pslverr == error, format("write %03x: pslverr %d, expected %d (setup at edge %llu, "
+                                                           "%lld edges after the first functional edge)",
+                                                           address, now->pslverr, error, ull(setup_edge_),
+                                                           static_cast<long long>(setup_edge_ - release_edge_)));
+    const uint32_t rail_after = registers_.shadow(reg::kCtrl) & reg::kRailEnBit;
+    if (rail_after && !rail_before) {
+      rail_enabled_ever_ = true;
+      rail_enable_write_ = edge;
+      if (rail_ == RailState::kOff) enter(RailState::kCalibrate, edge, "CTRL.RAIL_EN set");
+    } else if (!rail_after && rail_before && rail_ != RailState::kLatched) {
+      enter(RailState::kOff, edge, "CTRL.RAIL_EN cleared");
+    }
+    if (((registers_.shadow(reg::kRefCfg) ^ ref_before) >> 16) != 0 && tick_locked_) {
+      tick_locked_ = false;
+      resync("tick", format("REF_CFG.TICK_DIV written at edge %llu; tick phase relearned", ull(edge)));
+    }
+  } else {
+    const bool error = registers_.read_error(address);
+    checks_.apb_error.score(now->pslverr == error, format("read %03x: pslverr %d, expected %d (setup at edge %llu, "
+                                                           "%lld edges after the first functional edge)",
+                                                           address, now->pslverr, error, ull(setup_edge_),
+                                                           static_cast<long long>(setup_edge_ - release_edge_)));
+    if (!error) check_read(edge, address, now->prdata);
+  }
+  record_pending();
+}
+
+void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
+  ++reads_seen_;
+  uint32_t expected = 0;
+  if (registers_.known_read(address, expected)) {
+    checks_.apb_readback.score(data == expected, format("read %03x: %08x, expected %08x", address, data, expected));
+    return;
+  }
+  const uint64_t from = edge > kReadWindow ? edge - kReadWindow : 0;
+  auto any_cycle = [&](auto predicate) {
+    for (uint64_t cycle = from; cycle < edge; ++cycle) {
+      if (predicate(cycle)) return true;
+    }
+    return false;
+  };
+
+  if (address == reg::kStatus) {
+    const bool pgood = (data >> 3) & 1u;
+    checks_.apb_readback.score(any_cycle([&](uint64_t cycle) {
+                                 const PortSample* out = sample(cycle + 1);
+                                 return out != nullptr && out->pgood == pgood;
+                               }),
+                               format("STATUS.PGOOD %d at edge %llu disagrees with pgood_o", pgood, ull(edge)));
+    const bool pending = (data >> 4) & 1u;
+    const int wanted = pending ? kPendingOne : kPendingZero;
+    bool agree = (pending_allowed() & wanted) != 0;
+    for (int allowed : pending_history_) agree = agree || (allowed & wanted) != 0;
+    checks_.commit_pending.score(agree, format("STATUS.COMMIT_PENDING %d at edge %llu, model %d (commit written at "
+                                               "edge %llu, rail %s)",
+                                               pending, ull(edge), registers_.any_pending(), ull(commit_edge_),
+                                               rail_state_name(rail_)));
+
+    // Rail state, adopted where the model could not see the change
+    const auto seen = static_cast<RailState>(data & 7u);
+    const bool settled = edge >= rail_since_ + kReadWindow + 2;
+    if (rail_ == RailState::kFault && (seen == RailState::kFaultOff || seen == RailState::kHiccupWait ||
+                                       seen == RailState::kLatched)) {
+      rail_ = seen;
+    } else if (seen == RailState::kSoftstart &&
+               (rail_ == RailState::kCalibrate || rail_ == RailState::kFault || rail_ == RailState::kFaultOff ||
+                rail_ == RailState::kHiccupWait)) {
+      // The end of calibration, of a shutdown and of a hiccup wait are not
+      // predicted; the read shows the entry
+      resync("rail", format("STATUS shows SOFTSTART at edge %llu", ull(edge)));
+      enter(RailState::kSoftstart, edge, "STATUS read");
+      release_known_ = false;
+      held_samples_ = 0;
+    } else if (settled && rail_ != RailState::kCalibrate) {
+      const bool good = seen == rail_;
+      checks_.status_rail_state.score(good, format("STATUS.RAIL_STATE %u at edge %llu, model %s", data & 7u, ull(edge),
+                                                   rail_state_name(rail_)));
+      if (!good) {
+        resync("rail", format("adopted RAIL_STATE %u at edge %llu", data & 7u, ull(edge)));
+        enter(seen, edge, "STATUS read");
+      }
+    }
+    return;
+  }
+  if (address == reg::kRefStatus) {
+    const uint32_t code = data & 0xFFF;
+    checks_.apb_readback.score(any_cycle([&](uint64_t cycle) {
+                                 const PortSample* out = sample(cycle + 1);
+                                 return out != nullptr && out->dac_code == code;
+                               }),
+                               format("REF_STATUS.CODE %u at edge %llu disagrees with dac_ref_code_o", code, ull(edge)));
+
+    // RAMPING only in REGULATE away from VID_TARGET, SS_DONE from VBOOT until the rail stops
+    const bool ramping = (data >> 16) & 1u;
+    const bool done = (data >> 17) & 1u;
+    const bool ramping_good = any_cycle([&](uint64_t cycle) {
+      const PortSample* out = sample(cycle + 1);
+      return out != nullptr && (out->pgood && out->dac_code != vid_history_.at(cycle)) == ramping;
+    });
+    const bool done_good = any_cycle([&](uint64_t cycle) { return (ss_done_history_.at(cycle) != 0) == done; });
+    checks_.ref_status.score(ramping_good && done_good,
+                             format("REF_STATUS at edge %llu: RAMPING %d, SS_DONE %d, code %u, VID_TARGET %u, rail %s",
+                                    ull(edge), ramping, done, code, vid_history_.at(edge - 1), rail_state_name(rail_)));
+    return;
+  }
+  if (address == reg::kTonStatus) {
+    const uint32_t vin = (data >> 16) & 0xFFF;
+    const int base = static_cast<int>(data & 0x1FFF);
+    const bool vin_good = any_cycle([&](uint64_t cycle) { return vin_history_.at(cycle) == vin; });
+    const uint64_t last = edge - 1;
+    const uint64_t first = last > static_cast<uint64_t>(kBaseTonWindow) ? last - kBaseTonWindow : 0;
+    const auto candidates = base_ton_candidates(ref_history_, tsw_history_, vin_history_, min_on_history_, first, last);
+    const bool base_good = candidates.count(base) != 0;
+    checks_.ton_status.score(vin_good && base_good,
+                             format("TON_STATUS at edge %llu: BASE_TON %d (%zu candidates, first %d), VIN_AVG %u "
+                                    "(model %u)",
+                                    ull(edge), base, candidates.size(), candidates.empty() ? -1 : *candidates.begin(),
+                                    vin, vin_avg_));
+    return;
+  }
+  if (address >= reg::kTelPhase0 && address <= reg::kTelTotal) {
+    // Filtered currents change once per set, somewhere before the total registers
+    const bool total = address == reg::kTelTotal;
+    const int phase = static_cast<int>((address - reg::kTelPhase0) / 4);
+    const int bits = total ? 16 : 12;
+    const int shift = 32 - bits;
+    const int current = static_cast<int32_t>(data << shift) >> shift;
+    const uint64_t from = edge > kReadWindow + SenseModel::kTotalEdge ? edge - kReadWindow - SenseModel::kTotalEdge : 0;
+    const ValueHistory& history = total ? sense_.total_history() : sense_.filtered_history(phase);
+    bool good = false;
+    for (uint32_t value : history.in_window(from, edge - 1)) good = good || static_cast<int32_t>(value) == current;
+    checks_.telemetry.score(good, format("%s at edge %llu: CURRENT %d, model %d", total ? "TEL_TOTAL" : "TEL_PHASE",
+                                         ull(edge), current,
+                                         static_cast<int32_t>(history.at(edge - 1))));
+    return;
+  }
+  if (address >= reg::kCalTable0 && address < reg::kCalTable0 + 4 * kNumLines) {
+    const int line = static_cast<int>((address - reg::kCalTable0) / 4);
+    table_reads_[line] = {edge, data};
+    table_valid_[line] = true;
+    check_cal_pair(line);
+    return;
+  }
+  if (address >= reg::kCalCount0 && address < reg::kCalCount0 + 4 * kNumLines) {
+    const int line = static_cast<int>((address - reg::kCalCount0) / 4);
+    count_reads_[line] = {edge, data};
+    count_valid_[line] = true;
+    check_cal_pair(line);
+  }
+}
+
+void Model::check_cal_pair(int line) {
+  if (!table_valid_[line] || !count_valid_[line]) return;
+  const uint64_t first = std::min(table_reads_[line].first, count_reads_[line].first);
+  if (ring_activity_[line] >= first) return;
+  table_valid_[line] = count_valid_[line] = false;
+
+  const uint32_t table = table_reads_[line].second;
+  const uint32_t counts = count_reads_[line].second;
+  const uint32_t target_word = registers_.live(reg::kCalTarget);
+  const int target = static_cast<int>(target_word & 0x1FFF);
+  const int bracket = static_cast<int>((target_word >> 16) & 0xFF);
+  const int cause = static_cast<int>((table >> 8) & 0xF);
+  const int retries = static_cast<int>((table >> 12) & 0x3);
+  const bool passed = (table >> 16) & 1u;
+  const bool gave_up = (table >> 17) & 1u;
+  const int count_k = static_cast<int>(counts & 0x1FFF);
+  const int count_k1 = static_cast<int>((counts >> 16) & 0x1FFF);
+  if (passed) {
+    const int distance = std::min(std::abs(count_k - target), std::abs(count_k1 - target));
+    checks_.sar_bracket.score(count_k >= target - 1 && count_k1 <= target && distance <= bracket,
+                              format("line %d passed with code %u: count(k) %d, count(k+1) %d, target %d, limit %d",
+                                     line, table & 0x3F, count_k, count_k1, target, bracket));
+  } else if (retries > 0 || gave_up) {
+    checks_.sar_bracket.score(cause >= 1 && cause <= 6,
+                              format("line %d failed (retries %d, gave up %d) with cause %d", line, retries, gave_up,
+                                     cause));
+  }
+}
+
+// Rail and reference code
+
+uint32_t Model::tick_step(uint32_t code) const {
+  const uint32_t ref_cfg = registers_.live(reg::kRefCfg);
+  const uint32_t vboot = registers_.live(reg::kVboot) & 0xFFF;
+  const uint32_t target = registers_.live(reg::kVidTarget) & 0xFFF;
+  if (rail_ == RailState::kSoftstart) return std::min(code + (ref_cfg & 0xFF), vboot);
+  const uint32_t slew = (ref_cfg >> 8) & 0xFF;
+  if (code < target) return std::min(code + slew, target);
+  if (code > target) return code > slew ? std::max(code - slew, target) : target;
+  return code;
+}
+
+void Model::enter(RailState state, uint64_t cycle, const char* why) {
+  if (state == rail_) return;
+  progress(format("cycle %llu: rail %s -> %s (%s)", ull(cycle), rail_state_name(rail_), rail_state_name(state), why));
+  rail_ = state;
+  rail_since_ = cycle;
+  if (state == RailState::kSoftstart) {
+    code_ = 0;
+    release_due_ = false;
+    release_scored_ = false;
+  }
+  if (state == RailState::kRegulate) {
+    regulated_ever_ = true;
+    pgood_entry_open_ = true;
+  }
+}
+
+void Model::track_rail(uint64_t edge) {
+  const PortSample* now = sample(edge);
+  const uint64_t cycle = edge - 1;
+  const uint32_t dac = now->dac_code;
+  const bool stages = now->ps_en != 0;
+  const uint32_t tick_div = (registers_.live(reg::kRefCfg) >> 16) & 0x1FF;
+  const uint32_t vboot = registers_.live(reg::kVboot) & 0xFFF;
+  const bool settled = cycle >= rail_since_ + kSettleCycles;
+
+  const bool tick_now = tick_locked_ && cycle == next_tick_;
+  if (tick_now) next_tick_ += tick_div + 1;
+
+  // Leaving a stopped state shows as a code step or enabled stages
+  const bool stopped = rail_ == RailState::kCalibrate || rail_ == RailState::kFault ||
+                       rail_ == RailState::kFaultOff || rail_ == RailState::kHiccupWait;
+  if (stopped && (dac != 0 || stages)) {
+    resync("rail", format("SOFTSTART seen in cycle %llu (%s)", ull(cycle), stages ? "stages on" : "code step"));
+    enter(RailState::kSoftstart, cycle, "observed");
+    release_known_ = false;
+    held_samples_ = 0;
+    if (stages) release_scored_ = true;
+  }
+
+  switch (rail_) {
+    case RailState::kSoftstart:
+    case RailState::kRegulate: {
+      if (tick_now) code_ = tick_step(code_);
+      if (!tick_locked_) {
+        if (dac != code_) {
+          checks_.dac_code.score(dac == tick_step(code_), format("first step in cycle %llu: %u -> %u, expected %u",
+                                                                 ull(cycle), code_, dac, tick_step(code_)));
+          tick_locked_ = true;
+          next_tick_ = cycle + tick_div + 1;
+          code_ = dac;
+        }
+      } else {
+        const bool good = checks_.dac_code.score(dac == code_, format("cycle %llu (%s): dac %u, expected %u",
+                                                                      ull(cycle), rail_state_name(rail_), dac, code_));
+        if (!good) {
+          resync("code", format("dac %u adopted in cycle %llu", dac, ull(cycle)));
+          code_ = dac;
+          next_tick_ = cycle + tick_div + 1;
+        }
+      }
+      break;
+    }
+    default:
+      if (settled) {
+        checks_.dac_code.score(dac == 0, format("cycle %llu (%s): dac %u, expected 0", ull(cycle),
+                                               rail_state_name(rail_), dac));
+        checks_.stages_off.score(!stages && now->pwm == 0,
+                                 format("cycle %llu (%s): ps_en %02x pwm %02x", ull(cycle), rail_state_name(rail_),
+                                        now->ps_en, now->pwm));
+        checks_.pgood.score(!now->pgood, format("cycle %llu (%s): pgood high", ull(cycle), rail_state_name(rail_)));
+      }
+      code_ = 0;
+      break;
+  }
+
+  // Soft-start: stages held until a sample that is not negative or VBOOT
+  if (rail_ == RailState::kSoftstart) {
+    // The entry was seen late: the hold counts as known once two negative
+    // samples have passed with the stages still off
+    if (!release_known_ && !stages && now->adc_valid && now->adc_sample < 0 && ++held_samples_ >= kHeldSamples) {
+      release_known_ = true;
+    }
+    if (!release_due_ && release_known_) {
+      const bool sample_ok = now->adc_valid && now->adc_sample >= 0;
+      if (sample_ok || code_ == vboot) {
+        release_due_ = true;
+        release_due_cycle_ = edge;
+      }
+    }
+    if (!release_scored_ && release_known_) {
+      if (stages && !stages_before_) {
+        release_scored_ = true;
+        checks_.softstart_release.score(release_due_, format("stages enabled in cycle %llu before the release",
+                                                             ull(cycle)));
+      } else if (release_due_ && !stages && cycle > release_due_cycle_ + kReleaseSlack) {
+        release_scored_ = true;
+        checks_.softstart_release.score(false, format("stages still held in cycle %llu, release due at edge %llu",
+                                                      ull(cycle), ull(release_due_cycle_)));
+      }
+    }
+    if (settled) checks_.pgood.score(!now->pgood, format("cycle %llu (SOFTSTART): pgood high", ull(cycle)));
+    if (code_ == vboot && tick_locked_) enter(RailState::kRegulate, cycle, "code reached VBOOT");
+  } else if (rail_ == RailState::kRegulate) {
+    if (pgood_entry_open_) {
+      if (now->pgood) {
+        pgood_entry_open_ = false;
+        checks_.pgood.score(true);
+      } else if (cycle > rail_since_ + kPgoodSlack) {
+        pgood_entry_open_ = false;
+        checks_.pgood.score(false, format("pgood not high by cycle %llu after REGULATE", ull(cycle)));
+      }
+    } else if (!now->pgood) {
+      enter(RailState::kFault, cycle, "power good fell");
+      resync("rail", format("left REGULATE in cycle %llu", ull(cycle)));
+    } else {
+      checks_.pgood.score(true);
+    }
+  }
+  // SS_DONE from the cycle the soft-start code reaches VBOOT
+  const bool started = rail_ == RailState::kSoftstart || rail_ == RailState::kRegulate;
+  ss_done_ = started && (ss_done_ || rail_ == RailState::kRegulate || dac == vboot);
+  ss_done_history_.record(cycle, ss_done_ ? 1u : 0u);
+  stages_before_ = stages;
+}
+
+// Pulse scoring
+
+void Model::score_pulses(uint64_t edge) {
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    for (auto& pulse : history_[phase]) {
+      if (pulse.scored || pulse.close_cycle + 2 > edge) continue;
+      pulse.scored = true;
+      score_pulse(pulse);
+    }
+  }
+}
+
+void Model::score_pulse(const SeenPulse& pulse) {
+  const int phase = pulse.phase;
+  const uint64_t start = pulse.start;
+  if (pulse.cut_by_reset || pulse.cut_by_stage || start < 2 || pulse.count < 0) return;
+
+  // Inputs of the start: BASE_TON from S-48..S-1, B, O and MIN_ON from S-2
+  const uint32_t min_on = std::max<uint32_t>(min_on_history_.at(start - 2), kMinOnFloor);
+  const int offset = static_cast<int>(offset_history_[phase].at(start - 2));
+  const int balance = sense_.balance_at(phase, start - 2);
+  const uint64_t first = start > static_cast<uint64_t>(kBaseTonWindow) ? start - kBaseTonWindow : 0;
+  const auto bases = base_ton_candidates(ref_history_, tsw_history_, vin_history_, min_on_history_, first, start - 1);
+
+  // Count and tap against every base the window allows
+  const int seen_fine = pulse.count * kFinePerCycle + static_cast<int>(pulse.tap_at_start);
+  bool match = false;
+  for (int base : bases) {
+    const PhaseOnTime on_time = phase_on_time(base, balance, offset, min_on, pulse.fine);
+    match = match || (pulse.fine ? on_time.fine_lsb == seen_fine : on_time.count == pulse.count);
+  }
+  if (!bases.empty()) {
+    last_predicted_ton_[phase] = phase_on_time(*bases.begin(), balance, offset, min_on, pulse.fine).fine_lsb;
+  }
+  checks_.pulse_ton.score(match, format("phase %d start %llu %s: C=%d k=%u, BASE_TON candidates %zu from %d, offset %d, "
+                                        "MIN_ON %u, balance %d",
+                                        phase, ull(start), pulse.fine ? "fine" : "coarse", pulse.count,
+                                        pulse.tap_at_start, bases.size(), bases.empty() ? -1 : *bases.begin(), offset,
+                                        min_on, balance));
+
+  // Against Vref / Vin x Tsw in double precision, clamped as the design clamps
+  const double floor = static_cast<double>(min_on) * kFinePerCycle;
+  const double seen = pulse.fine ? seen_fine : pulse.count * kFinePerCycle;
+  const double allowance = kFormulaToleranceLsb + (pulse.fine ? 0.0 : kFinePerCycle / 2.0);
+  bool near = false;
+  double best = 1e9;
+  for (uint32_t code : ref_history_.in_window(first, start - 1)) {
+    for (uint32_t tsw : tsw_history_.in_window(first, start - 1)) {
+      for (uint32_t vin : vin_history_.in_window(first, start - 1)) {
+        const double base = std::clamp(base_ton_ideal(code, tsw, vin), floor, static_cast<double>(kTonMax));
+        const double commanded = std::clamp(base + balance - (pulse.fine ? offset : 0), floor,
+                                            static_cast<double>(kTonMax));
+        const bool capped = !pulse.fine && pulse.count == kCoarseMax && commanded >= kCoarseMax * kFinePerCycle;
+        const double error = seen - commanded;
+        best = std::min(best, std::fabs(error));
+        near = near || std::fabs(error) <= allowance || capped;
+      }
+    }
+  }
+  checks_.ton_formula.score(near, format("phase %d start %llu: on-time %.0f LSB is %.3f LSB from the formula "
+                                         "(allowed %.3f, balance %d, offset %d)",
+                                         phase, ull(start), seen, best, allowance, balance,
+                                         pulse.fine ? offset : 0));
+
+  // Shape of the pulse
+  const uint64_t count = static_cast<uint64_t>(pulse.count);
+  const uint64_t width = pulse.fall_seen ? pulse.fall_ps - pulse.rise_ps : 0;
+  const bool bounded = pulse.ended && pulse.end <= start + count + kMaxOverrunEdges && pulse.extra_rises == 0 &&
+                       (!pulse.fall_seen || width <= (count + kMaxOverrunEdges) * static_cast<uint64_t>(kCyclePs));
+  checks_.pulse_bound.score(bounded, format("phase %d start %llu: C=%d, pwm low from cycle %llu, width %llu ps, "
+                                            "%d extra rises",
+                                            phase, ull(start), pulse.count, ull(pulse.end), ull(width),
+                                            pulse.extra_rises));
+  if (pulse.fine) {
+    checks_.pulse_tap.score(pulse.tap_at_launch == pulse.tap_at_start,
+                            format("phase %d start %llu: tap %u at the start, %u at the launch", phase, ull(start),
+                                   pulse.tap_at_start, pulse.tap_at_launch));
+    checks_.launch_shape.score(pulse.launch_cycles == kLaunchHoldEdges && !pulse.launch_split,
+                               format("phase %d start %llu: launch high %d cycles", phase, ull(start),
+                                      pulse.launch_cycles));
+  }
+  if (pulse.demoted_at_start) {
+    checks_.bad_pulse_mode.score(!pulse.fine, format("phase %d start %llu launched after two bad pulses", phase,
+                                                     ull(start)));
+  }
+
+  // Measured width against the line, where the bench gives its timing
+  if (pulse.fall_seen && !pulse.fine) {
+    checks_.pwm_width.score(width == count * static_cast<uint64_t>(kCyclePs),
+                            format("phase %d start %llu coarse C=%d: width %llu ps", phase, ull(start), pulse.count,
+                                   ull(width)));
+  } else if (pulse.fall_seen && options_.eop_delay_ps) {
+    const double delay = options_.eop_delay_ps(phase, static_cast<int>(pulse.tap_at_start),
+                                               static_cast<int>(pulse.trim_at_start));
+    const double expected = std::min(count * kCyclePs + delay, (count + kMaxOverrunEdges) * kCyclePs);
+    checks_.pwm_width.score(std::fabs(static_cast<double>(width) - expected) <= options_.width_tolerance_ps,
+                            format("phase %d start %llu fine C=%d k=%u: width %llu ps, line gives %.1f ps", phase,
+                                   ull(start), pulse.count, pulse.tap_at_start, ull(width), expected));
+  }
+
+  // Off-time since the previous pulse of the phase
+  const SeenPulse* previous = nullptr;
+  for (const auto& other : history_[phase]) {
+    if (other.start < start && other.count >= 0 && !other.cut_by_reset) previous = &other;
+  }
+  if (previous != nullptr) {
+    const uint32_t min_off = std::max<uint32_t>(min_off_history_.at(start - 2), kMinOffFloor);
+    checks_.min_off.score(start >= previous->done() + min_off,
+                          format("phase %d start %llu: previous done at %llu, MIN_OFF %u", phase, ull(start),
+                                 ull(previous->done()), min_off));
+  }
+  checks_.trim_handoff.score(!pulse.trim_moved, pulse.trim_detail);
+  ++pulses_scored_;
+}
+
+// Report
+
+int Model::report(std::ostream& out) {
+  out << "reference model: " << edges_stepped_ << " edges stepped, " << pulses_scored_ << " pulses scored, "
+      << "largest sample-to-PWM latency " << max_latency_ << " cycles\n";
+  out << "reference model: the last " << options_.lookahead << " edges before the report are not stepped\n";
+
+  // Checks that the run's activity makes required
+  std::set<std::string> required = {"apb_protocol", "apb_error", "reset_values"};
+  if (reads_seen_ > 0) required.insert("apb_readback");
+  if (rail_enabled_ever_) required.insert({"dac_code", "stages_off"});
+  if (interleave_possible_) required.insert("interleave");
+  if (regulated_ever_) {
+    required.insert({"pgood", "start_edge", "start_phase", "pulse_ton", "ton_formula", "pulse_bound", "min_off",
+                     "trim_handoff", "sample_latency"});
+  }
+  if (launches_seen_ > 0) required.insert({"launch_shape", "launch_fine_only", "pulse_tap"});
+  if (coarse_seen_ > 0 || (launches_seen_ > 0 && options_.eop_delay_ps)) required.insert("pwm_width");
+
+  int misses = 0;
+  const Check* all[] = {&checks_.apb_protocol, &checks_.apb_error,        &checks_.apb_readback,
+                        &checks_.commit_pending, &checks_.reset_values,   &checks_.dac_code,
+                        &checks_.pgood,         &checks_.stages_off,      &checks_.softstart_release,
+                        &checks_.status_rail_state, &checks_.start_edge,  &checks_.start_phase,
+                        &checks_.interleave,
+                        &checks_.sample_latency, &checks_.pulse_ton,      &checks_.ton_formula,
+                        &checks_.ton_status,    &checks_.pulse_tap,       &checks_.pulse_bound,
+                        &checks_.launch_shape,  &checks_.launch_fine_only, &checks_.min_off,
+                        &checks_.trim_handoff,  &checks_.trim_step,       &checks_.stage_cut,
+                        &checks_.pwm_width,     &checks_.bad_pulse_mode,  &checks_.sar_bracket,
+                        &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry};
+  for (const Check* check : all) {
+    const bool needed = required.count(check->name()) != 0;
+    if (check->scored() == 0 && check->misses() == 0 && !needed) {
+      out << "---- " << check->name() << ": nothing to score in this run\n";
+      continue;
+    }
+    check->print(out);
+    misses += static_cast<int>(check->misses());
+    if (check->scored() == 0 && needed) ++misses;
+  }
+  for (const auto& [kind, count] : resyncs_) {
+    out << "reference model: resynchronized " << kind << " " << count << " times\n";
+  }
+  if (skipped_transfers_ > 0) {
+    out << "reference model: " << skipped_transfers_ << " transfers began in reset and were not scored\n";
+  }
+  for (const auto& note : notes_) out << "    note: " << note << "\n";
+  return misses;
+}
+
+}  // namespace mrt

@@ -1,0 +1,241 @@
+// Reference model self-test
+
+#include <array>
+#include <cstdio>
+#include <sstream>
+#include <string>
+
+#include "mrt_loop.h"
+#include "mrt_model.h"
+#include "mrt_registers.h"
+#include "mrt_sense.h"
+#include "mrt_ton.h"
+
+namespace {
+
+int failures = 0;
+int passes = 0;
+
+void expect(bool good, const std::string& what) {
+  std::printf("%s %s\n", good ? "PASS" : "FAIL", what.c_str());
+  if (!good) ++failures;
+  if (good) ++passes;
+}
+
+// Values worked by hand from the interface specification
+void on_time_arithmetic() {
+  expect(mrt::reciprocal(3000) == 2863311, "Q = floor(2^33 / 3000) = 2863311");
+  expect(mrt::reciprocal(500) == 8388608, "Q uses the 1024 floor on Vin");
+  expect(mrt::base_ton(1600, 21333, 3000, 8) == 711, "BASE_TON at 0.8 V, 600 kHz, 12 V is 711 (711.1)");
+  expect(mrt::base_ton(3040, 8533, 3000, 8) == 540, "BASE_TON at 1.52 V, 1.5 MHz, 12 V is 540 (540.4)");
+  expect(mrt::base_ton(1000, 8533, 3000, 20) == 320, "BASE_TON clamps at MIN_ON x 16");
+  expect(mrt::base_ton(4095, 65535, 1024, 8) == 8191, "BASE_TON clamps at 8191");
+
+  const auto fine = mrt::phase_on_time(711, 0, 0, 8, true);
+  expect(fine.count == 44 && fine.tap == 7, "fine 711 gives C=44 k=7");
+  const auto offset = mrt::phase_on_time(711, -3, 5, 8, true);
+  expect(offset.fine_lsb == 703 && offset.count == 43 && offset.tap == 15, "fine 711 - 3 - 5 gives 703, C=43 k=15");
+  expect(mrt::phase_on_time(711, 0, 9, 8, false).count == 44, "coarse ignores the offset and rounds 711 to 44");
+  expect(mrt::phase_on_time(712, 0, 0, 8, false).count == 45, "coarse rounds 712 up to 45");
+  expect(mrt::phase_on_time(8191, 0, 0, 8, false).count == 511, "coarse count stops at 511");
+  expect(mrt::phase_on_time(100, -31, 31, 8, true).fine_lsb == 128, "fine clamps at MIN_ON x 16");
+  expect(mrt::balance_value(0x3F) == -1 && mrt::balance_value(0x1F) == 31, "balance sign extension");
+
+  double error = 0.0;
+  expect(mrt::base_ton_meets_formula(711, 1600, 21333, 3000, 8, &error) && error < 0.0,
+         "711 is within half an LSB of 711.1");
+  expect(!mrt::base_ton_meets_formula(712, 1600, 21333, 3000, 8), "712 is not");
+
+  const auto edges = mrt::pulse_edges(100, 44, true, 20);
+  expect(edges.count_edge == 144 && edges.clear == 146 && edges.done == 148 && edges.earliest_next == 168,
+         "fine pulse edges S+C, S+C+2, S+C+4 and the off-time");
+  const auto coarse_edges = mrt::pulse_edges(100, 44, false, 2);
+  expect(coarse_edges.clear == 144 && coarse_edges.earliest_next == 152, "coarse pulse clears at S+C, off-time floor 4");
+
+  mrt::ValueHistory history;
+  history.record(10, 5);
+  history.record(20, 6);
+  history.record(30, 7);
+  expect(history.in_window(15, 25) == std::set<uint32_t>({5, 6}), "window holds the value in force and changes in it");
+}
+
+// PID with KP 256, KI 8, KD 0 on e = 100, all worked by hand
+void loop_arithmetic() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = true;
+  config.kp = 256;
+  config.ki = 8;
+  config.boost_enable = false;
+
+  cycle.sample_valid = true;
+  cycle.sample = 100;
+  loop.step(config, cycle);
+  cycle.sample_valid = false;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.u() == 103, "u = (256 x 100 + 8 x 100) >> 8 = 103 three edges after the sample");
+  expect(loop.integrator() == 800, "integrator takes KI x e = 800");
+
+  cycle.sample_valid = true;
+  loop.step(config, cycle);
+  cycle.sample_valid = false;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.u() == 106, "second sample: (25600 + 800 + 800) >> 8 = 106");
+
+  cycle.running = false;
+  loop.step(config, cycle);
+  expect(loop.u() == 0 && loop.integrator() == 0, "not running clears u and the integrator");
+  loop.step(config, cycle);
+  expect(loop.ramp() == -40, "not running holds the ramp at the floor");
+}
+
+// u far above the restarted ramp: a trigger at every third edge
+void trigger_hold_off() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  config.kp = 256;
+  config.ki = 0;
+  config.boost_enable = false;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = true;
+  cycle.sample_valid = true;
+  cycle.sample = 500;
+  loop.step(config, cycle);
+  cycle.sample_valid = false;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.u() == 500, "u = 256 x 500 >> 8 = 500");
+  std::string pattern;
+  for (int edge = 0; edge < 12; ++edge) pattern += loop.step(config, cycle) ? 'T' : '.';
+  const size_t first = pattern.find('T');
+  const bool every_third = first < 3 && pattern.substr(first, 9) == "T..T..T..";
+  expect(every_third, "triggers follow every third edge while u stays above the ramp (" + pattern + ")");
+
+  cycle.running = false;
+  expect(!loop.step(config, cycle), "no trigger while the rail is not running");
+}
+
+// Boost sets above ON and is cleared outside REGULATE; the setting sample still integrates
+void boost_rules() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  config.kp = 0;
+  config.ki = 256;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = true;
+  cycle.sample_valid = true;
+  cycle.sample = 150;
+  loop.step(config, cycle);
+  expect(loop.boost(), "e = 150 above ON 100 sets boost at the next edge");
+  cycle.sample_valid = false;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.integrator() == 150 * 256, "the sample that sets boost still adds KI x e");
+  cycle.sample_valid = true;
+  loop.step(config, cycle);
+  cycle.sample_valid = false;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.integrator() == 150 * 256, "the next sample is frozen out of the integrator");
+  cycle.regulate = false;
+  loop.step(config, cycle);
+  expect(!loop.boost(), "boost clears at the first edge outside REGULATE");
+}
+
+// One set, worked by hand: phase 0 at +100 codes, the others at zero, eight active
+void current_sense() {
+  mrt::SenseModel sense;
+  mrt::SenseConfig config;
+  config.offset.fill(128);
+  config.gain.fill(2048);
+  config.filter = 0;
+  config.share_gain = 16;
+  config.share_clamp = 8;
+  std::array<uint32_t, mrt::kNumPhases> samples;
+  samples.fill(128);
+  samples[0] = 228;
+  expect(sense.offer(100, samples, 0xFF, config), "the first set is accepted");
+  expect(sense.filtered(0) == 100 && sense.filtered(1) == 0, "FILTER 0 passes I = (100 x 2048) >> 11 = 100");
+  expect(sense.total() == 100, "total over the active phases is 100");
+  expect(sense.balance_at(0, 100 + 21) == -1, "S(0) = 16 x (12 - 100) = -1408 gives B(0) = -1 at v + 21");
+  expect(sense.balance_at(0, 100 + 20) == 0, "B(0) is still 0 at v + 20");
+  expect(sense.balance_at(1, 100 + 22) == 0, "S(1) = 16 x 12 = 192 gives B(1) = 0");
+  expect(!sense.offer(126, samples, 0xFF, config), "a set 26 cycles after the last is ignored");
+  config.oc_phase_limit = 99;
+  expect(sense.offer(127, samples, 0xFF, config), "a set 27 cycles after the last is accepted");
+  expect(sense.over_limit_before(127 + 4 + 1) == 0x01, "phase 0 over its limit from cycle v + 4, not pickable after");
+  expect(sense.over_limit_before(127 + 4) == 0x00, "and not before");
+
+  mrt::SenseModel slow;
+  config.filter = 6;
+  slow.offer(0, samples, 0xFF, config);
+  expect(slow.filtered(0) == 1, "FILTER 6: (100 << 15) >> 6 = 51200, F = 1");
+}
+
+void register_file() {
+  mrt::RegisterFile registers;
+  expect(registers.write(mrt::reg::kStatus, 1, 0xF), "write to a read-only register is an error");
+  expect(registers.read_error(0x014) && registers.read_error(0x021), "unmapped and misaligned reads are errors");
+  registers.write(mrt::reg::kTsw, 0x12345678, 0x1);
+  expect(registers.shadow(mrt::reg::kTsw) == ((21333 & 0xFF00) | 0x78), "a strobe keeps the other lanes");
+  expect(registers.live(mrt::reg::kTsw) == 21333, "the live copy waits for a commit");
+  registers.write(mrt::reg::kCtrl, 0x2, 0xF);
+  expect(registers.any_pending(), "COMMIT marks the groups pending");
+  registers.apply(1);
+  expect(registers.live(mrt::reg::kTsw) == ((21333 & 0xFF00) | 0x78), "the timing group applies the shadow");
+  uint32_t value = 1;
+  expect(registers.known_read(mrt::reg::kCtrl, value) && value == 0, "command bits read 0");
+}
+
+// A quiet trace with one read of ID, from the model's own ports
+int run_trace(uint32_t id_seen) {
+  auto model = mrt::make_reference_model(mrt::ModelOptions{});
+  mrt::PortSample sample;
+  for (uint64_t edge = 1; edge <= 80; ++edge) {
+    sample = mrt::PortSample{};
+    sample.cycle = edge;
+    sample.time_ps = edge * 2500;
+    sample.rst_n = edge > 5;
+    sample.trim.fill(32);
+    if (edge >= 30 && edge <= 32) {
+      sample.psel = true;
+      sample.penable = edge >= 31;
+      sample.paddr = mrt::reg::kId;
+      sample.pready = edge == 32;
+      sample.prdata = edge == 32 ? id_seen : 0;
+    }
+    model->on_edge(sample);
+  }
+  std::ostringstream text;
+  const int misses = model->report(text);
+  std::printf("%s", text.str().c_str());
+  return misses;
+}
+
+}  // namespace
+
+int main() {
+  std::printf("model self-test: on-time arithmetic\n");
+  on_time_arithmetic();
+  std::printf("model self-test: loop arithmetic\n");
+  loop_arithmetic();
+  std::printf("model self-test: trigger hold-off and boost\n");
+  trigger_hold_off();
+  boost_rules();
+  std::printf("model self-test: current sense\n");
+  current_sense();
+  std::printf("model self-test: register file\n");
+  register_file();
+  std::printf("model self-test: quiet trace\n");
+  expect(run_trace(mrt::reg::kIdValue) == 0, "a quiet trace with a good ID read has no miss");
+  expect(run_trace(0x12345678) > 0, "a wrong ID read is a miss");
+  std::printf("%d passed, %d failed\n", passes, failures);
+  std::printf(failures == 0 ? "TEST PASSED\n" : "TEST FAILED\n");
+  return failures == 0 ? 0 : 1;
+}

@@ -1,0 +1,105 @@
+// Bench options
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace mrt::sim {
+
+// One injected delay-line fault
+struct FaultSpec {
+  enum class Kind { kRingStop, kRunaway, kTrimNonmono, kMeasGlitch };
+  Kind kind = Kind::kRingStop;
+  int line = 0;
+  bool has_time = false;
+  double time_s = 0.0;
+  bool stuck_high = false;
+  int code = 32;
+  bool persistent = false;
+  std::string text;
+};
+
+// A value or an A:B pair (current or temperature)
+struct Range {
+  double from = 0.0;
+  double to = 0.0;
+  bool is_step = false;
+};
+
+// A register field given on the command line (--set REG.FIELD=VALUE)
+struct FieldSetting {
+  std::string reg;
+  std::string field;
+  uint32_t value = 0;
+};
+
+struct SimOptions {
+  std::string command;
+  std::vector<std::string> arguments;
+
+  // Operating point
+  int phases = 8;
+  double vin = 12.0;
+  double vout = 0.80;
+  double fsw = 600e3;
+
+  // Delay-line model
+  double spread = 0.35;
+  double mismatch = 0.03;
+  double tc = 0.001;
+  double ins_min_ps = 300.0;
+  double ins_max_ps = 800.0;
+  uint64_t seed = 1;
+
+  // Plant
+  double inductance = 150e-9;
+  double resistance = 1.3e-3;
+  double rmis = 0.0;
+  double capacitance = 3e-3;
+  double esr = 0.3e-3;
+  Range load{20.0, 20.0, false};
+  bool load_given = false;
+  double step_at_s = 300e-6;
+  double slew_a_per_s = 1e9;
+  double load_knee = 0.5;
+
+  // Samplers
+  double adc_noise_lsb = 0.3;
+  std::vector<double> isns_gain{};
+  std::vector<double> isns_offset{};
+
+  // Temperature
+  Range temp{25.0, 25.0, false};
+  double over_s = 2e-3;
+
+  // Run control
+  double until_s = 0.0;
+  bool until_given = false;
+  std::string vcd_path;
+  std::string rail_csv_path;
+  std::string pulse_csv_path;
+  bool quiet = false;
+  bool rand_init = false;
+  uint64_t rand_init_seed = 0;
+  std::vector<FaultSpec> faults;
+  std::vector<FieldSetting> settings;
+  std::vector<std::string> plusargs;
+  bool ins_offset_auto = true;
+
+  // The share limit is a bench figure because the requirements give none
+  double share_limit_pct = 10.0;
+  double recovery_band = 0.01;
+};
+
+// Parses argv; throws std::runtime_error with a readable message
+SimOptions parse_options(int argc, char** argv);
+
+// Parses "150us", "2ms", "1e-3", "300ns" into seconds
+double parse_time(const std::string& text);
+
+FaultSpec parse_fault(const std::string& text);
+
+std::string usage_text();
+
+}  // namespace mrt::sim

@@ -1,0 +1,57 @@
+# On-time generator unit testbench
+#
+# Run from the top of the repository: make -f dv/tb/ontime/Makefile
+# The RTL comes from $(MRT_RTL_ROOT) and everything built lands in
+# $(MRT_BUILD_ROOT)/tb_ontime. MRT_COVERAGE=1 adds line and branch coverage.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+MRT_RTL_ROOT ?= $(CURDIR)/rtl
+MRT_BUILD_ROOT ?= $(CURDIR)/build
+MRT_COVERAGE ?= 0
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+
+TB_DIR := $(CURDIR)/dv/tb/ontime
+MODEL_DIR := $(CURDIR)/dv/model
+CHECKER_DIR := $(CURDIR)/dv/checkers
+BUILD_DIR := $(MRT_BUILD_ROOT)/tb_ontime
+BINARY := $(BUILD_DIR)/Vmrt_ontime_tb
+
+# Unit sources: packages and wrappers, the on-time generator, the testbench top
+RTL_SOURCES := $(wildcard $(MRT_RTL_ROOT)/pkg/*.sv $(MRT_RTL_ROOT)/common/*.sv $(MRT_RTL_ROOT)/ontime/*.sv)
+TB_SOURCES := $(TB_DIR)/mrt_ontime_tb.sv
+CPP_SOURCES := $(TB_DIR)/tb_ontime.cpp $(TB_DIR)/ontime_bench.cpp $(TB_DIR)/ontime_checker.cpp \
+  $(TB_DIR)/ontime_cases.cpp $(MODEL_DIR)/mrt_ton.cpp
+CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/mrt_ton.h $(MODEL_DIR)/mrt_check.h
+
+# Bound checker, when its files exist
+CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_chk.sv)
+CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_bind.svh)
+CHECKER_FLAGS := $(if $(and $(CHECKER),$(CHECKER_BIND)),+define+MRT_ONTIME_BIND +incdir+$(CHECKER_DIR) $(CHECKER),)
+
+COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
+
+VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module mrt_ontime_tb --Mdir $(BUILD_DIR) \
+  -o Vmrt_ontime_tb --assert --x-assign unique --x-initial unique -Wno-fatal \
+  -CFLAGS "-O2 -std=c++17 -I$(TB_DIR) -I$(MODEL_DIR)" $(COVERAGE_FLAGS)
+
+.PHONY: all check-sources
+
+all: $(BINARY)
+
+check-sources:
+	@test -f $(MRT_RTL_ROOT)/ontime/mrt_ontime.sv || \
+	  { echo "tb_ontime: $(MRT_RTL_ROOT)/ontime/mrt_ontime.sv does not exist yet"; exit 1; }
+
+$(BINARY): $(RTL_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) $(CPP_HEADERS) $(CHECKER) $(CHECKER_BIND) \
+    $(TB_DIR)/Makefile | check-sources
+	@mkdir -p $(BUILD_DIR)
+	@echo "tb_ontime: verilating into $(BUILD_DIR)"
+	@$(VERILATOR) $(VERILATOR_FLAGS) $(CURDIR)/lint/verilator.vlt \
+	  -F $(MRT_RTL_ROOT)/mrt_base.f $(wildcard $(MRT_RTL_ROOT)/ontime/*.sv) $(CHECKER_FLAGS) \
+	  $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD_DIR)/build.log; echo "tb_ontime: build FAILED"; exit 1; }
+	@echo "tb_ontime: built $(BINARY)"
