@@ -35,12 +35,17 @@ run_one() {
   mkdir -p "$dir"
   cp -r "$root/rtl" "$dir/rtl"
 
-  # Check that the line still holds the old text
-  local now
+  # Find the drawn line, following it if edits above have moved it
+  local now matches
   now=$(sed -n "${line}p" "$dir/rtl/$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [ "$now" != "$old" ]; then
-    printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
-    return
+    matches=$(OLD=$old awk '{ t = $0; sub(/^[[:space:]]*/, "", t); sub(/[[:space:]]*$/, "", t) } t == ENVIRON["OLD"] { print NR }' \
+      "$dir/rtl/$file" 2> /dev/null || true)
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
+      return
+    fi
+    line=$matches
   fi
 
   # Apply the change, keeping the indentation
