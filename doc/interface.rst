@@ -674,8 +674,9 @@ Ramp
 ~~~~
 
 The ramp has two terms. Let n_on(t) be the number of phases whose pulse flop
-is set in cycle t, n_act(t) the number of active phases, Vavg(t) the averaged
-Vin (``TON_STATUS.VIN_AVG``) and R(t) the reference code.
+is set in cycle t, n_act(t) the number of phases whose ``ps_en_o`` is high in
+cycle t, Vavg(t) the averaged Vin (``TON_STATUS.VIN_AVG``) and R(t) the
+reference code.
 
 Term one emulates the summed inductor ripple. With
 s(t) = n_on(t) x Vavg(t) - n_act(t) x (R(t) >> 3), the 32-bit accumulator A1
@@ -717,7 +718,9 @@ Boost
 Boost is evaluated at edge E0+1 of each sample. It sets when e > ON, clears
 when e < OFF and holds in between. It is cleared at any edge while
 BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets boost
-still adds its KI x e, because the freeze takes effect from the next sample. While boost is high the integrator is frozen,
+still adds its KI x e, because the freeze takes effect from the next sample.
+The soft-start hold works the other way round: the sample that releases it is
+still frozen. While boost is high the integrator is frozen,
 every shed phase is added (see Phase sequencer) and the sequencer starts every
 pickable phase without waiting for a trigger.
 
@@ -757,8 +760,8 @@ In normal operation the next phase is always pickable, so the rotation is
 strict. A phase that is over its current limit is skipped and the request
 passes to the next pickable phase, so no trigger is lost.
 
-``ps_en_o[p]`` is registered high while the stages are enabled and phase p is
-active. A PHASE_EN change applies at the timing group's safe point. A phase
+``ps_en_o[p]`` is registered at edge t+1 high when the stages are enabled and
+phase p is active in cycle t. A PHASE_EN change applies at the timing group's safe point. A phase
 disabled there loses its stage enable at once, even with a pulse in progress,
 so you should change PHASE_EN only with the rail off.
 

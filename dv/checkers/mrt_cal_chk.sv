@@ -30,6 +30,7 @@ module mrt_cal_chk
   cal_entry_t [NumLines-1:0] chk_entry;
   logic       [NumLines-1:0] chk_busy_prev_q;
   logic                      chk_track_prev_q;
+  logic                      chk_finished_q;
   logic       [NumLines-1:0] chk_fell;
   logic       [NumLines-1:0] chk_bracket;
 
@@ -43,9 +44,11 @@ module mrt_cal_chk
     if (!rst_ni) begin
       chk_busy_prev_q  <= '0;
       chk_track_prev_q <= 1'b0;
+      chk_finished_q   <= 1'b0;
     end else begin
       chk_busy_prev_q  <= cal_status_o.busy;
       chk_track_prev_q <= track_active;
+      chk_finished_q   <= chk_finished_q || (|chk_fell);
     end
   end
 
@@ -158,11 +161,12 @@ module mrt_cal_chk
     end
   end
 
-  // Check the status
-  all_done_needs_rail :
+  // Check that done follows a finished attempt. The rail state plays no
+  // part, because DONE stays high in OFF after a calibration.
+  all_done_after_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cal_status_o.all_done |-> (fault_ctrl_i.rail_state != RAIL_OFF))
-  else $error("all_done while the rail is off");
+      cal_status_o.all_done |-> (chk_finished_q || (|chk_fell)))
+  else $error("all_done before any attempt has finished");
 
   // Check the idle replica of a build without tracking
   if (!ENABLE_TRACKING) begin : g_no_track

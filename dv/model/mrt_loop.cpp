@@ -123,7 +123,9 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
     const int64_t error = cycle.sample;
     p1_next = int64_t{config.kp} * error;
     d1_next = int64_t{config.kd} * error;
-    integ_in1_next = boost_ ? 0 : int64_t{config.ki} * error;
+    // Frozen by boost or by the soft-start hold of the sample's own cycle, so
+    // the sample that releases the hold does not integrate
+    integ_in1_next = (boost_ || !cycle.running) ? 0 : int64_t{config.ki} * error;
     if (error > config.boost_on) boost_next = true;
     if (error < config.boost_off) boost_next = false;
   }

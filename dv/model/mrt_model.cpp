@@ -19,7 +19,6 @@ constexpr uint64_t kSettleCycles = 3;
 constexpr uint64_t kReadWindow = 4;
 constexpr uint64_t kReleaseSlack = 4;
 constexpr uint64_t kPgoodSlack = 2;
-constexpr uint64_t kLatencyLimit = 8;
 constexpr uint64_t kLatencySearch = 10;
 constexpr uint32_t kTrimReset = 32;
 constexpr int kSecondBadPulse = 2;
@@ -31,10 +30,24 @@ constexpr uint64_t kSteadyCycles = 256;
 constexpr double kSpacingTolerance = 0.5;
 constexpr double kSpacingAverage = 16.0;
 constexpr int kSpacingWarmup = 16;
+constexpr uint64_t kBurstSpacing = 3;
+
+// u moves only at error samples, so one sample can shift a start by up to a
+// sample period. Evenness is judged only where the mean spacing spans at
+// least this many sample periods (600 kHz and below with eight phases).
+constexpr double kSpacingSamples = 4.0;
+constexpr double kErrorSampleCycles = 16.0;
+
+// Steady regulation also needs every error sample of the last kSteadyCycles
+// within this many LSBs, so that a load step is no interleave miss
+constexpr int kQuietErrorLsb = 20;
+
+// Cycles either side of a CAL_STATUS read in which BUSY and the ring may differ
+constexpr uint64_t kBusySlack = 4;
 constexpr uint64_t kRegulateSettle = 40000;
 constexpr int kHeldSamples = 2;
 
-// Commit bookkeeping: the current-sense group, and the values COMMIT_PENDING may read
+// Commit bookkeeping for the current-sense group and the values COMMIT_PENDING may read
 constexpr int kSenseGroup = 2;
 constexpr uint64_t kSenseCommitLimit = 40;
 constexpr int kPendingZero = 1;
@@ -161,6 +174,7 @@ void Model::observe(const PortSample& now) {
     }
     trim_before_.fill(kTrimReset);
     ring_before_.fill(0);
+    first_attempt_end_ = 0;
     return;
   }
   for (int phase = 0; phase < kNumPhases; ++phase) observe_phase(now, phase);
@@ -215,9 +229,11 @@ void Model::observe_phase(const PortSample& now, int phase) {
       pulse.fall_seen = pulse.rise_seen && last_fall_ps_[phase] > pulse.rise_ps;
     }
 
-    // Stages dropped with the pulse high: the pulse must be cut at that edge
-    if (!enable && enable_before_[phase] && pwm_before_[phase]) {
-      checks_.stage_cut.score(!pwm, format("phase %d: stages off in cycle %llu, pwm still high", phase, ull(cycle)));
+    // Cut the pulse when its stages drop, which also leaves it without a verdict
+    if (!enable && enable_before_[phase]) {
+      if (pwm_before_[phase]) {
+        checks_.stage_cut.score(!pwm, format("phase %d: stages off in cycle %llu, pwm still high", phase, ull(cycle)));
+      }
       pulse.cut_by_stage = true;
     }
 
@@ -305,6 +321,7 @@ void Model::observe_trims(const PortSample& now) {
   for (int line = 0; line < kNumLines; ++line) {
     const bool ring = bit(now.ring_en, line);
     if (ring) ring_activity_[line] = cycle;
+    if (!ring && bit(ring_before_[line], 0) && first_attempt_end_ == 0) first_attempt_end_ = cycle;
     if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
       recalibrated_at_[line] = cycle;
       demoted_[line] = false;
@@ -390,6 +407,20 @@ void Model::step(uint64_t edge) {
   }
   const uint64_t cycle = edge - 1;
 
+  // Without tracking the replica is idle, and without shedding every enabled phase stays active
+  if (!options_.enable_tracking) {
+    checks_.parameters.score(!bit(now->ring_en, kNumLines - 1) && now->trim[kNumLines - 1] == kTrimReset,
+                             format("cycle %llu: replica ring %d, trim %u in a build without tracking", ull(edge - 1),
+                                    bit(now->ring_en, kNumLines - 1), now->trim[kNumLines - 1]));
+  }
+  const PortSample* before = sample(edge - 1);
+  if (!options_.enable_shedding && now->ps_en != 0 && before != nullptr && before->ps_en != 0) {
+    const uint32_t mask = registers_.live(reg::kPhaseEn) & 0xFF;
+    checks_.parameters.score(now->ps_en == mask, format("cycle %llu: ps_en %02x with PHASE_EN %02x in a build without "
+                                                        "shedding",
+                                                        ull(edge - 1), now->ps_en, mask));
+  }
+
   // Histories of cycle t = edge - 1, before this edge's updates
   ref_history_.record(cycle, now->dac_code);
   vid_history_.record(cycle, registers_.live(reg::kVidTarget) & 0xFFF);
@@ -419,11 +450,12 @@ void Model::step(uint64_t edge) {
   loop_cycle.regulate = now->pgood;
   if (edge >= 3) {
     const uint64_t past = edge - 3;
-    const PortSample* active = sample(edge - 1);
+    const PortSample* active = sample(edge - 2);
     const int64_t flops = flops_set(past);
     const int64_t actives = active != nullptr ? popcount(active->ps_en) : 0;
     loop_cycle.ripple = flops * int64_t{vin_history_.at(past)} - actives * int64_t{ref_history_.at(past) >> 3};
   }
+  if (loop_cycle.sample_valid && std::abs(loop_cycle.sample) > kQuietErrorLsb) last_loud_sample_ = cycle;
   loop_.set_edge(cycle);
   const bool trigger = loop_.step(loop_config(registers_), loop_cycle);
 
@@ -586,7 +618,8 @@ void Model::sequence(uint64_t edge, bool trigger) {
 void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   if (observed == 0) return;
   const uint64_t from = start > kSteadyCycles ? start - kSteadyCycles : 0;
-  const bool steady = rail_ == RailState::kRegulate && start >= rail_since_ + kRegulateSettle && !boost &&
+  const bool quiet = start > last_loud_sample_ + kSteadyCycles;
+  const bool steady = rail_ == RailState::kRegulate && start >= rail_since_ + kRegulateSettle && !boost && quiet &&
                       popcount(observed) == 1 && ref_history_.in_window(from, start - 2).size() == 1;
   const int phase = __builtin_ctz(observed);
   if (!steady || interleave_phase_ < 0) {
@@ -608,16 +641,28 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   }
   interleave_possible_ = true;
   const double spacing = static_cast<double>(start - interleave_cycle_);
+
+  // Starts at the trigger hold-off apart are a burst while u stays above the
+  // restarted ramp, so only the rotation is scored and the mean starts again
+  const bool burst = start - interleave_cycle_ <= kBurstSpacing;
+  const bool gap_after_burst = after_burst_ && !burst;
+  after_burst_ = burst;
   bool even = true;
-  if (spacing_count_ >= kSpacingWarmup) {
+  const bool judged = spacing_mean_ >= kSpacingSamples * kErrorSampleCycles;
+  if (spacing_count_ >= kSpacingWarmup && !burst && !gap_after_burst && judged) {
     even = spacing >= spacing_mean_ * (1.0 - kSpacingTolerance) && spacing <= spacing_mean_ * (1.0 + kSpacingTolerance);
   }
   checks_.interleave.score(phase == expected && even,
                            format("start %llu on phase %d after phase %d (expected %d), spacing %.0f cycles against "
                                   "a mean of %.1f",
                                   ull(start), phase, interleave_phase_, expected, spacing, spacing_mean_));
-  spacing_mean_ = spacing_count_ == 0 ? spacing : spacing_mean_ + (spacing - spacing_mean_) / kSpacingAverage;
-  ++spacing_count_;
+  if (burst) {
+    spacing_count_ = 0;
+  } else if (!gap_after_burst) {
+    const double weight = std::min(static_cast<double>(spacing_count_ + 1), kSpacingAverage);
+    spacing_mean_ += (spacing - spacing_mean_) / weight;
+    ++spacing_count_;
+  }
   interleave_phase_ = phase;
   interleave_cycle_ = start;
 }
@@ -631,7 +676,7 @@ void Model::score_latency(uint64_t edge) {
       if (observed_starts(start) == 0) continue;
       const uint64_t latency = start - watch.sample_edge;
       max_latency_ = std::max(max_latency_, static_cast<int>(latency));
-      checks_.sample_latency.score(latency <= kLatencyLimit,
+      checks_.sample_latency.score(latency <= static_cast<uint64_t>(options_.latency_limit),
                                    format("sample registered at edge %llu, pulse at edge %llu: %llu cycles",
                                           ull(watch.sample_edge), ull(start), ull(latency)));
       break;
@@ -853,17 +898,46 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
                                     vin, vin_avg_));
     return;
   }
+  if (address == reg::kLogEntry) {
+    const bool valid = (data >> 31) & 1u;
+    if (!valid) checks_.cause_log.score(data == 0, format("LOG_ENTRY %08x at edge %llu without VALID", data, ull(edge)));
+    return;
+  }
+  if (address == reg::kCalStatus) {
+    // A phase line's ring runs for its whole attempt, so each BUSY bit must
+    // match its ring within a few cycles; DONE needs no line busy and a
+    // finished attempt since reset
+    const uint32_t busy = data & 0x1FF;
+    const bool done = (data >> 15) & 1u;
+    bool rings_agree = true;
+    for (int line = 0; line < kNumPhases; ++line) {
+      bool seen = false;
+      for (uint64_t cycle = from; cycle < edge + kBusySlack && !seen; ++cycle) {
+        const PortSample* out = sample(cycle + 1);
+        seen = out != nullptr && bit(out->ring_en, line) == bit(busy, line);
+      }
+      rings_agree = rings_agree && seen;
+    }
+    const bool finished = first_attempt_end_ != 0 && first_attempt_end_ + kReadWindow < edge;
+    const bool done_good = done ? busy == 0 && first_attempt_end_ != 0 : !(busy == 0 && finished);
+    checks_.cal_status.score(rings_agree && done_good,
+                             format("CAL_STATUS at edge %llu: BUSY %03x, DONE %d (first attempt ended at %llu)",
+                                    ull(edge), busy, done, ull(first_attempt_end_)));
+    return;
+  }
   if (address >= reg::kTelPhase0 && address <= reg::kTelTotal) {
-    // Filtered currents change once per set, somewhere before the total registers
+    // The total registers at v+13; a filtered phase current is recorded there
+    // too but may show from the cycle after its correction, v+5 at the earliest
     const bool total = address == reg::kTelTotal;
     const int phase = static_cast<int>((address - reg::kTelPhase0) / 4);
     const int bits = total ? 16 : 12;
     const int shift = 32 - bits;
     const int current = static_cast<int32_t>(data << shift) >> shift;
-    const uint64_t from = edge > kReadWindow + SenseModel::kTotalEdge ? edge - kReadWindow - SenseModel::kTotalEdge : 0;
+    const uint64_t oldest = edge > kReadWindow + SenseModel::kTotalEdge ? edge - kReadWindow - SenseModel::kTotalEdge : 0;
     const ValueHistory& history = total ? sense_.total_history() : sense_.filtered_history(phase);
     bool good = false;
-    for (uint32_t value : history.in_window(from, edge - 1)) good = good || static_cast<int32_t>(value) == current;
+    const uint64_t newest = edge - 1 + (total ? 0 : SenseModel::kTotalEdge - SenseModel::kLimitEdge - 1);
+    for (uint32_t value : history.in_window(oldest, newest)) good = good || static_cast<int32_t>(value) == current;
     checks_.telemetry.score(good, format("%s at edge %llu: CURRENT %d, model %d", total ? "TEL_TOTAL" : "TEL_PHASE",
                                          ull(edge), current,
                                          static_cast<int32_t>(history.at(edge - 1))));
@@ -965,6 +1039,17 @@ void Model::track_rail(uint64_t edge) {
     if (stages) release_scored_ = true;
   }
 
+  // Follow a protection response, which the model does not predict. A rail
+  // that drops its code and its stages has left for a fault state, and the
+  // STATUS reads then name it.
+  const bool started = rail_ == RailState::kSoftstart || rail_ == RailState::kRegulate;
+  const PortSample* ahead = sample(edge + 1);
+  const bool stages_down = !stages || (ahead != nullptr && ahead->ps_en == 0);
+  if (started && dac == 0 && code_ != 0 && stages_down && settled) {
+    resync("rail", format("left %s in cycle %llu, code and stages down", rail_state_name(rail_), ull(cycle)));
+    enter(RailState::kFault, cycle, "code and stages down");
+  }
+
   switch (rail_) {
     case RailState::kSoftstart:
     case RailState::kRegulate: {
@@ -1045,8 +1130,8 @@ void Model::track_rail(uint64_t edge) {
     }
   }
   // SS_DONE from the cycle the soft-start code reaches VBOOT
-  const bool started = rail_ == RailState::kSoftstart || rail_ == RailState::kRegulate;
-  ss_done_ = started && (ss_done_ || rail_ == RailState::kRegulate || dac == vboot);
+  const bool in_service = rail_ == RailState::kSoftstart || rail_ == RailState::kRegulate;
+  ss_done_ = in_service && (ss_done_ || rail_ == RailState::kRegulate || dac == vboot);
   ss_done_history_.record(cycle, ss_done_ ? 1u : 0u);
   stages_before_ = stages;
 }
@@ -1068,7 +1153,7 @@ void Model::score_pulse(const SeenPulse& pulse) {
   const uint64_t start = pulse.start;
   if (pulse.cut_by_reset || pulse.cut_by_stage || start < 2 || pulse.count < 0) return;
 
-  // Inputs of the start: BASE_TON from S-48..S-1, B, O and MIN_ON from S-2
+  // Take BASE_TON from S-48 to S-1, and B, O and MIN_ON from S-2
   const uint32_t min_on = std::max<uint32_t>(min_on_history_.at(start - 2), kMinOnFloor);
   const int offset = static_cast<int>(offset_history_[phase].at(start - 2));
   const int balance = sense_.balance_at(phase, start - 2);
@@ -1144,7 +1229,8 @@ void Model::score_pulse(const SeenPulse& pulse) {
                                    ull(width)));
   } else if (pulse.fall_seen && options_.eop_delay_ps) {
     const double delay = options_.eop_delay_ps(phase, static_cast<int>(pulse.tap_at_start),
-                                               static_cast<int>(pulse.trim_at_start));
+                                               static_cast<int>(pulse.trim_at_start),
+                                               static_cast<uint64_t>(pulse.launch * kCyclePs));
     const double expected = std::min(count * kCyclePs + delay, (count + kMaxOverrunEdges) * kCyclePs);
     checks_.pwm_width.score(std::fabs(static_cast<double>(width) - expected) <= options_.width_tolerance_ps,
                             format("phase %d start %llu fine C=%d k=%u: width %llu ps, line gives %.1f ps", phase,
@@ -1177,6 +1263,7 @@ int Model::report(std::ostream& out) {
   std::set<std::string> required = {"apb_protocol", "apb_error", "reset_values"};
   if (reads_seen_ > 0) required.insert("apb_readback");
   if (rail_enabled_ever_) required.insert({"dac_code", "stages_off"});
+  if (!options_.enable_tracking || (!options_.enable_shedding && regulated_ever_)) required.insert("parameters");
   if (interleave_possible_) required.insert("interleave");
   if (regulated_ever_) {
     required.insert({"pgood", "start_edge", "start_phase", "pulse_ton", "ton_formula", "pulse_bound", "min_off",
@@ -1196,7 +1283,8 @@ int Model::report(std::ostream& out) {
                         &checks_.launch_shape,  &checks_.launch_fine_only, &checks_.min_off,
                         &checks_.trim_handoff,  &checks_.trim_step,       &checks_.stage_cut,
                         &checks_.pwm_width,     &checks_.bad_pulse_mode,  &checks_.sar_bracket,
-                        &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry};
+                        &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
+                        &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

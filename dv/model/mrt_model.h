@@ -11,8 +11,9 @@
 
 namespace mrt {
 
-// Delay of one line from launch to end of pulse, in picoseconds
-using EopDelayFunction = std::function<double(int phase, int tap, int trim)>;
+// Delay of one line from a launch at launch_ps to its end of pulse, in
+// picoseconds; infinite when no end of pulse comes
+using EopDelayFunction = std::function<double(int phase, int tap, int trim, uint64_t launch_ps)>;
 
 struct ModelOptions {
   bool enable_tracking = true;
@@ -36,6 +37,9 @@ struct ModelOptions {
   // Line timing from the bench, for the measured PWM width of fine pulses
   EopDelayFunction eop_delay_ps;
   double width_tolerance_ps = 2.0;
+
+  // Error-sample-to-PWM limit in cycles after the edge that registers the sample
+  int latency_limit = 8;
 };
 
 // Rail states as the model tracks them
@@ -62,6 +66,7 @@ class ReferenceModel : public PortObserver {
   virtual uint32_t vin_avg() const = 0;
   virtual uint64_t pulses_scored() const = 0;
   virtual int max_sample_latency() const = 0;
+  virtual uint64_t latency_events() const = 0;
 };
 
 std::unique_ptr<ReferenceModel> make_reference_model(const ModelOptions& options);

@@ -68,6 +68,7 @@ class Model : public ReferenceModel {
   uint32_t vin_avg() const override { return vin_avg_; }
   uint64_t pulses_scored() const override { return pulses_scored_; }
   int max_sample_latency() const override { return max_latency_; }
+  uint64_t latency_events() const override { return checks_.sample_latency.scored(); }
 
  private:
   // Checks
@@ -103,6 +104,9 @@ class Model : public ReferenceModel {
     Check tap_hold{"tap_hold"};
     Check ref_status{"ref_status"};
     Check telemetry{"telemetry"};
+    Check cal_status{"cal_status"};
+    Check parameters{"parameters"};
+    Check cause_log{"cause_log"};
   };
 
   ModelOptions options_;
@@ -137,6 +141,7 @@ class Model : public ReferenceModel {
   std::array<int, kNumPhases> bad_run_{};
   std::array<bool, kNumPhases> demoted_{};
   std::array<uint64_t, kNumPhases> recalibrated_at_{};
+  uint64_t first_attempt_end_ = 0;
   void observe(const PortSample& sample);
   void observe_phase(const PortSample& sample, int phase);
   void close_pulse(int phase, uint64_t cycle);
@@ -248,6 +253,8 @@ class Model : public ReferenceModel {
   int interleave_phase_ = -1;
   uint64_t interleave_cycle_ = 0;
   double spacing_mean_ = 0.0;
+  bool after_burst_ = false;
+  uint64_t last_loud_sample_ = 0;
   int spacing_count_ = 0;
 
   void progress(const std::string& text);

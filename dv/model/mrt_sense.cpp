@@ -1,4 +1,4 @@
-// Current sense: correction, filters, sharing integrators and limits
+// Current-sense model
 
 #include "mrt_sense.h"
 
@@ -80,7 +80,7 @@ bool SenseModel::offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& s
     limit_history_[phase].record(cycle + kLimitEdge + static_cast<uint64_t>(phase), over ? 1u : 0u);
   }
 
-  // Filter every phase, total and average over the active ones
+  // Filter every phase and average over the active ones
   int64_t total = 0;
   const int count = __builtin_popcount(active & ((1u << kNumPhases) - 1u));
   for (int phase = 0; phase < kNumPhases; ++phase) {
@@ -92,7 +92,7 @@ bool SenseModel::offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& s
   total_history_.record(cycle + kTotalEdge, as_word(total_));
   const int64_t average = (static_cast<int64_t>(total_) * kReciprocal[count]) >> kAverageShift;
 
-  // Sharing integrators and the balance correction of each phase
+  // Step the sharing integrators and latch each balance correction
   const int64_t limit = int64_t{config.share_clamp} << kShareFraction;
   for (int phase = 0; phase < kNumPhases; ++phase) {
     if ((active >> phase) & 1u) {

@@ -1,4 +1,4 @@
-// Current sense: correction, filters, sharing integrators and limits
+// Current-sense model
 #pragma once
 
 #include <array>

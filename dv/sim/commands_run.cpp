@@ -418,8 +418,17 @@ int run_fault(const SimOptions& options) {
   uint64_t latest = 0;
   for (const auto& fault : options.faults) latest = std::max(latest, to_ps(fault.time_s));
   const uint64_t end = run_end(options, std::max(kStartupRunPs, latest + kFaultTailPs));
+  session.set_check_empty_log(true);
   session.run_until(end, kFaultPollPs);
   session.print_log();
+
+  // Every entry against the cause-log rules, and the empty log reading 0
+  std::vector<std::string> log_misses = session.cause_log_misses();
+  if (session.empty_log_reads() == 0) log_misses.push_back("the log was never seen empty, so its empty reads were not checked");
+  report.check("cause log", log_misses.empty(),
+               format("%zu entries, %llu reads of the empty log", session.log().size(),
+                      static_cast<unsigned long long>(session.empty_log_reads())),
+               log_misses);
   const uint64_t pgood = bench.rail().pgood_rise_ps();
   const double tsw_ps = session.tsw_ps();
 

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <limits>
 
 namespace mrt::sim {
 
@@ -210,6 +211,12 @@ void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
       glitch_start_ps_ != kNever && now_ps >= glitch_start_ps_ + round_ps(kGlitchBurstPs)) {
     plan_burst(glitch_start_ps_ + round_ps(kGlitchBurstPs));
   }
+}
+
+double LineDriver::fault_delay_ps(uint64_t launch_ps, double delay_ps) const {
+  if (!stop_fault_ || static_cast<double>(stop_at_ps_) > static_cast<double>(launch_ps) + delay_ps) return delay_ps;
+  if (!stop_high_) return std::numeric_limits<double>::infinity();
+  return stop_at_ps_ > launch_ps ? static_cast<double>(stop_at_ps_ - launch_ps) : 0.0;
 }
 
 bool LineDriver::ring_level() const {

@@ -95,6 +95,10 @@ class LineDriver {
   uint64_t first_enable_ps() const { return first_enable_ps_; }
   uint64_t glitch_start_ps() const { return first_glitch_ps_; }
 
+  // End-of-pulse delay of a launch at launch_ps with a stuck fault. A line
+  // stuck high ends the pulse at the stop, one stuck low never does.
+  double fault_delay_ps(uint64_t launch_ps, double delay_ps) const;
+
  private:
   struct Transition {
     uint64_t time_ps;

@@ -17,6 +17,7 @@ ModelLink link_reference_model(const SimOptions& options, const LineDelay& line_
   model_options.enable_shedding = dut_shedding_enabled();
   model_options.progress = options.quiet ? nullptr : &std::cout;
   model_options.eop_delay_ps = line_delay;
+  model_options.latency_limit = options.latency_limit;
 
   // MRT_MODEL_TRACE=FROM:TO prints the model's loop state for those cycles
   if (const char* trace = std::getenv("MRT_MODEL_TRACE")) {
@@ -36,6 +37,7 @@ ModelLink link_reference_model(const SimOptions& options, const LineDelay& line_
   }
   ReferenceModel* raw = model.get();
   link.report = [raw](std::ostream& out) { return raw->report(out); };
+  link.latency = [raw]() { return std::make_pair(raw->max_sample_latency(), raw->latency_events()); };
   link.observer = std::move(model);
   return link;
 }

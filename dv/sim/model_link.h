@@ -5,18 +5,23 @@
 #include <iosfwd>
 #include <memory>
 #include <string>
+#include <utility>
 
 #include "mrt_ports.h"
 #include "sim_options.h"
 
 namespace mrt::sim {
 
-// Launch-to-end-of-pulse delay of a phase line now, in picoseconds
-using LineDelay = std::function<double(int phase, int tap, int trim)>;
+// Launch-to-end-of-pulse delay of a phase line for a launch at launch_ps, in
+// picoseconds, with any injected fault; infinite when no end of pulse comes
+using LineDelay = std::function<double(int phase, int tap, int trim, uint64_t launch_ps)>;
 
 struct ModelLink {
   std::unique_ptr<PortObserver> observer;
   std::function<int(std::ostream&)> report;
+
+  // Largest error-sample-to-PWM latency in cycles, and how many triggers were scored
+  std::function<std::pair<int, uint64_t>()> latency;
   std::string reason;
 };
 

@@ -16,6 +16,26 @@ namespace {
 
 constexpr int kLogSourceBits = 2;
 constexpr int kLogDepth = 16;
+constexpr int kLogSourceLine = 0;
+constexpr int kLogSourcePhase = 1;
+constexpr int kLogSourceRail = 2;
+constexpr int kReplicaLog = 8;
+constexpr int kAttemptsToGiveUp = 4;
+constexpr int kCauseRingStopped = 1;
+constexpr int kCauseReplicaDrift = 6;
+constexpr int kCauseEopMissing = 7;
+constexpr int kCauseEopEarly = 8;
+constexpr int kCauseOvervoltage = 9;
+constexpr int kCauseHiccupLimit = 14;
+constexpr int kActionLogged = 0;
+constexpr int kActionRetry = 1;
+constexpr int kActionCoarseOnly = 2;
+constexpr int kActionTrackFreeze = 3;
+constexpr int kActionLatch = 4;
+
+// A cause is in the log by t+25 cycles and the bench polls at least every
+// 0.25 us; the stamp drops the fraction of its microsecond
+constexpr double kLogAgeLimitUs = 2.0;
 constexpr uint32_t kFullStrobe = 0xF;
 constexpr int kInsOffsetMax = 31;
 constexpr uint64_t kCommitPollEdges = 8;
@@ -50,8 +70,9 @@ Session::Session(const SimOptions& options, Report& report) : options_(options),
   bench_.reset(new Bench(options, std::move(dut)));
 
   Bench* bench = bench_.get();
-  model_ = link_reference_model(options, [bench](int phase, int tap, int trim) {
-    return bench->line(phase).eop_delay_ps(tap, trim, bench->temperature_c());
+  model_ = link_reference_model(options, [bench](int phase, int tap, int trim, uint64_t launch_ps) {
+    const double delay = bench->line(phase).eop_delay_ps(tap, trim, bench->temperature_at(launch_ps));
+    return bench->driver(phase).fault_delay_ps(launch_ps, delay);
   });
   if (model_.observer) bench_->add_observer(model_.observer.get());
   for (const auto& setting : options.settings) user_settings_.push_back({setting.reg, setting.field, setting.value});
@@ -144,7 +165,15 @@ bool Session::configure(const std::vector<Setting>& settings) {
       continue;
     }
     if (grouped.find(reg->name) == grouped.end()) order.push_back(reg->name);
-    grouped[reg->name].push_back({setting.field, setting.value});
+
+    // A later setting of the same field, such as a --set, replaces the earlier one
+    auto& fields = grouped[reg->name];
+    auto same = std::find_if(fields.begin(), fields.end(), [&](const auto& item) { return item.first == setting.field; });
+    if (same != fields.end()) {
+      same->second = setting.value;
+    } else {
+      fields.push_back({setting.field, setting.value});
+    }
   }
   if (!options_.quiet) report_.out() << "configuring " << order.size() << " registers\n";
   for (const auto& reg : order) {
@@ -251,6 +280,8 @@ void Session::poll() {
   uint32_t status = 0;
   if (!read("LOG_STATUS", status)) return;
   const int level = static_cast<int>(field_of("LOG_STATUS", "LEVEL", status));
+  if (level == 0 && check_empty_log_ && empty_log_due_) check_empty_log();
+  empty_log_due_ = empty_log_due_ || level > 0;
   const RegisterMap& map = RegisterMap::instance();
   const FieldInfo* pop = map.field(map.at("LOG_POP"), "POP");
   for (int index = 0; index < std::min(level, kLogDepth); ++index) {
@@ -277,6 +308,79 @@ void Session::poll() {
     }
     write("LOG_POP", pop->insert(0, 1));
   }
+}
+
+// LOG_TIME and LOG_ENTRY read 0 while the log is empty. The reads count only
+// when LOG_STATUS shows the log empty on both sides of them.
+void Session::check_empty_log() {
+  uint32_t time_us = 0;
+  uint32_t entry = 0;
+  uint32_t status = 0;
+  if (!read("LOG_TIME", time_us) || !read("LOG_ENTRY", entry) || !read("LOG_STATUS", status)) return;
+  if (field_of("LOG_STATUS", "LEVEL", status) != 0) return;
+  empty_log_due_ = false;
+  ++empty_log_reads_;
+  if ((time_us != 0 || entry != 0) && empty_log_misses_.size() < kLogDepth) {
+    empty_log_misses_.push_back(format("empty log at %.3f us: LOG_TIME %08x, LOG_ENTRY %08x",
+                                       ps_to_us(bench_->now_ps()), time_us, entry));
+  }
+}
+
+std::vector<std::string> Session::cause_log_misses() const {
+  std::vector<std::string> misses = empty_log_misses_;
+  std::map<int, const LogEntry*> last_line;
+  std::map<int, const LogEntry*> last_phase;
+  const uint64_t release_ps = bench_->reset_release_edge() * kClockPeriodPs;
+  for (const auto& entry : log_) {
+    const std::string where = format("%s %d cause %d at %.3f us", kSourceNames[entry.source & 3], entry.index,
+                                     entry.cause, ps_to_us(entry.seen_ps));
+
+    // Check that the stamp lies within 25 cycles and one poll of the read
+    const double age_us = ps_to_us(entry.seen_ps - std::min(entry.seen_ps, release_ps)) - entry.time_us;
+    if (age_us < 0.0 || age_us > kLogAgeLimitUs) {
+      misses.push_back(format("%s: stamp %u us is %.3f us before the read", where.c_str(), entry.time_us, age_us));
+    }
+
+    switch (entry.source) {
+      case kLogSourceLine: {
+        // Retries carry the failed attempts in a row, the fourth gives up
+        const int give_up = entry.index == kReplicaLog ? kActionTrackFreeze : kActionCoarseOnly;
+        const bool retry = entry.action == kActionRetry && entry.repeats >= 1 && entry.repeats < kAttemptsToGiveUp;
+        const bool gave_up = entry.action == give_up && entry.repeats == kAttemptsToGiveUp;
+        if (entry.cause < kCauseRingStopped || entry.cause > kCauseReplicaDrift || (!retry && !gave_up)) {
+          misses.push_back(format("%s: action %d with repeats %d", where.c_str(), entry.action, entry.repeats));
+        }
+        const LogEntry* previous = last_line[entry.index];
+        if (previous != nullptr && entry.repeats != 1 && entry.repeats != previous->repeats + 1) {
+          misses.push_back(format("%s: repeats %d after %d", where.c_str(), entry.repeats, previous->repeats));
+        }
+        last_line[entry.index] = &entry;
+        break;
+      }
+      case kLogSourcePhase: {
+        // First bad pulse logged, the second in a row puts the phase in coarse-only mode
+        const LogEntry* previous = last_phase[entry.index];
+        const bool first = entry.repeats == 1 && entry.action == kActionLogged;
+        const bool second = entry.repeats == 2 && entry.action == kActionCoarseOnly && previous != nullptr &&
+                            previous->repeats == 1;
+        if ((entry.cause != kCauseEopMissing && entry.cause != kCauseEopEarly) || (!first && !second)) {
+          misses.push_back(format("%s: action %d with repeats %d", where.c_str(), entry.action, entry.repeats));
+        }
+        last_phase[entry.index] = &entry;
+        break;
+      }
+      case kLogSourceRail: {
+        const bool action = entry.action == kActionLogged || entry.action >= kActionLatch;
+        if (entry.cause < kCauseOvervoltage || entry.cause > kCauseHiccupLimit || entry.repeats != 1 || !action) {
+          misses.push_back(format("%s: action %d with repeats %d", where.c_str(), entry.action, entry.repeats));
+        }
+        break;
+      }
+      default:
+        misses.push_back(format("%s: source %d is not a line, a phase or the rail", where.c_str(), entry.source));
+    }
+  }
+  return misses;
 }
 
 void Session::print_log() {
@@ -431,6 +535,10 @@ void Session::common_checks(uint64_t window_from_ps, bool check_rail) {
   const uint64_t pgood_ps = bench.rail().pgood_rise_ps();
   if (!check_rail) {
     report_.out() << "SKIP rail window: the rail was never enabled\n";
+  } else if (options_.no_regulation) {
+    report_.check("no regulation", pgood_ps == 0,
+                  pgood_ps == 0 ? "power good never rose, as the scenario requires"
+                                : format("power good rose at %.3f us", ps_to_us(pgood_ps)));
   } else if (pgood_ps == 0) {
     report_.fail("rail window", "power good never rose, so the window could not be checked");
   } else {
@@ -494,6 +602,28 @@ void Session::common_checks(uint64_t window_from_ps, bool check_rail) {
   std::vector<std::string> access = access_errors_;
   report_.check("register access", access.empty(), format("%zu errors in the bench's own accesses", access.size()),
                 access);
+
+  // Error-sample-to-PWM latency, as the model scores it from the ports
+  if (options_.check_latency) {
+    if (!model_.latency) {
+      report_.fail("sample-to-PWM latency", "the reference model is not linked, so nothing was measured");
+    } else {
+      const auto [largest, events] = model_.latency();
+      std::vector<std::string> misses;
+      if (events < kMinLatencyEvents) {
+        misses.push_back(format("only %llu triggers from a new PID output were scored, at least %llu needed",
+                                static_cast<unsigned long long>(events),
+                                static_cast<unsigned long long>(kMinLatencyEvents)));
+      }
+      if (largest > options_.latency_limit) {
+        misses.push_back(format("largest latency %d cycles is over the limit of %d", largest, options_.latency_limit));
+      }
+      report_.check("sample-to-PWM latency", misses.empty(),
+                    format("largest %d cycles after the registering edge over %llu triggers (limit %d)", largest,
+                           static_cast<unsigned long long>(events), options_.latency_limit),
+                    misses);
+    }
+  }
 
   // Reference model score
   if (!model_.observer || !model_.report) {

@@ -25,6 +25,7 @@ constexpr uint64_t kSteadyReferenceEdges = 50;
 constexpr double kOnTimeLimitLsb = 1.0;
 constexpr int kMinScoredPulses = 8;
 constexpr int kIdlePeriods = 4;
+constexpr uint64_t kMinLatencyEvents = 20;
 
 struct Setting {
   std::string reg;
@@ -93,6 +94,12 @@ class Session {
   uint64_t first_bit_set(const std::vector<Sampled>& history, int bit, uint64_t after_ps) const;
   uint64_t first_bit_clear(const std::vector<Sampled>& history, int bit, uint64_t after_ps) const;
   void print_log();
+  void check_empty_log();
+
+  // Entries against the cause-log rules, and reads of the empty log
+  std::vector<std::string> cause_log_misses() const;
+  void set_check_empty_log(bool check) { check_empty_log_ = check; }
+  uint64_t empty_log_reads() const { return empty_log_reads_; }
 
   // Programmed values used for scoring
   uint32_t tsw() const { return tsw_; }
@@ -134,6 +141,10 @@ class Session {
   uint32_t uv_threshold_ = 0;
 
   std::vector<LogEntry> log_;
+  bool check_empty_log_ = false;
+  bool empty_log_due_ = true;
+  uint64_t empty_log_reads_ = 0;
+  std::vector<std::string> empty_log_misses_;
   std::vector<Sampled> phase_states_;
   std::vector<Sampled> cal_results_;
   uint64_t next_poll_ps_ = 0;

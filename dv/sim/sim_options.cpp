@@ -175,7 +175,7 @@ std::string usage_text() {
       "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C\n"
       "  --ins-min PS --ins-max PS --load-knee F\n"
       "limits:\n"
-      "  --share-limit PCT\n";
+      "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n";
 }
 
 SimOptions parse_options(int argc, char** argv) {
@@ -270,6 +270,12 @@ SimOptions parse_options(int argc, char** argv) {
       options.settings.push_back(parse_setting(need_value(flag)));
     } else if (flag == "--no-ins-offset") {
       options.ins_offset_auto = false;
+    } else if (flag == "--no-regulation") {
+      options.no_regulation = true;
+    } else if (flag == "--latency") {
+      options.check_latency = true;
+    } else if (flag == "--latency-limit") {
+      options.latency_limit = static_cast<int>(parse_unsigned(need_value(flag), flag));
     } else if (flag == "--share-limit") {
       options.share_limit_pct = parse_number(need_value(flag), flag);
     } else if (flag == "--help") {

@@ -87,6 +87,13 @@ struct SimOptions {
   std::vector<std::string> plusargs;
   bool ins_offset_auto = true;
 
+  // A run whose rail must never reach REGULATE
+  bool no_regulation = false;
+
+  // Error-sample-to-PWM latency: the limit, and whether the run must score it
+  int latency_limit = 8;
+  bool check_latency = false;
+
   // The share limit is a bench figure because the requirements give none
   double share_limit_pct = 10.0;
   double recovery_band = 0.01;

@@ -148,6 +148,32 @@ void boost_rules() {
   expect(!loop.boost(), "boost clears at the first edge outside REGULATE");
 }
 
+// The sample of the last held cycle releases the hold but does not integrate
+void release_sample() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  config.kp = 256;
+  config.ki = 256;
+  config.boost_enable = false;
+  mrt::LoopCycle cycle;
+  cycle.regulate = false;
+  cycle.running = false;
+  cycle.sample_valid = true;
+  cycle.sample = 3;
+  loop.step(config, cycle);
+  cycle.sample_valid = false;
+  cycle.running = true;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.integrator() == 0 && loop.u() == 3, "held sample: u = 256 x 3 >> 8 = 3, nothing integrated");
+  cycle.sample_valid = true;
+  loop.step(config, cycle);
+  cycle.sample_valid = false;
+  loop.step(config, cycle);
+  loop.step(config, cycle);
+  expect(loop.integrator() == 3 * 256 && loop.u() == 6, "next sample integrates: u = (768 + 768) >> 8 = 6");
+}
+
 // One set, worked by hand: phase 0 at +100 codes, the others at zero, eight active
 void current_sense() {
   mrt::SenseModel sense;
@@ -228,6 +254,7 @@ int main() {
   std::printf("model self-test: trigger hold-off and boost\n");
   trigger_hold_off();
   boost_rules();
+  release_sample();
   std::printf("model self-test: current sense\n");
   current_sense();
   std::printf("model self-test: register file\n");
