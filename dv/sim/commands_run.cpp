@@ -143,21 +143,30 @@ std::array<double, kMaxPhases> charges(Session& session) {
 }
 
 // Largest deviation of a phase's average current from the mean, in percent
+// Only phases whose stage was enabled at both ends of the span share the load,
+// so a shed phase is shown but left out of the figure.
 double share_deviation(Session& session, const std::array<double, kMaxPhases>& start,
-                       const std::array<double, kMaxPhases>& end, double span_s, std::string& figures) {
+                       const std::array<double, kMaxPhases>& end, uint32_t stages, double span_s,
+                       std::string& figures) {
   const int phases = session.enabled_phases();
   std::array<double, kMaxPhases> average{};
   double mean = 0.0;
+  int sharing = 0;
   for (int phase = 0; phase < phases; ++phase) {
     average[phase] = (end[phase] - start[phase]) / span_s;
-    mean += average[phase];
+    if ((stages >> phase) & 1u) {
+      mean += average[phase];
+      ++sharing;
+    }
   }
-  mean /= phases;
+  if (sharing == 0) return std::numeric_limits<double>::infinity();
+  mean /= sharing;
   double worst = 0.0;
   figures.clear();
   for (int phase = 0; phase < phases; ++phase) {
-    worst = std::max(worst, std::fabs(average[phase] - mean));
-    figures += format("%s%.2f", phase == 0 ? "" : " ", average[phase]);
+    const bool counted = (stages >> phase) & 1u;
+    if (counted) worst = std::max(worst, std::fabs(average[phase] - mean));
+    figures += format("%s%.2f%s", phase == 0 ? "" : " ", average[phase], counted ? "" : " (shed)");
   }
   figures += " A";
   return mean != 0.0 ? 100.0 * worst / std::fabs(mean) : std::numeric_limits<double>::infinity();
@@ -287,8 +296,10 @@ int run_step(const SimOptions& options_in) {
     // Share before the step
     session.run_until(at - kShareSpanPs, kStepPollPs);
     const auto before_start = charges(session);
+    uint32_t stages_before = bench.outputs().ps_en;
     session.run_until(at, kStepPollPs);
     const auto before_end = charges(session);
+    stages_before &= bench.outputs().ps_en;
     const double vref = bench.outputs().dac_code * kDacLsbV;
     report.out() << format("load %.1f A -> %.1f A at %.1f us, reference %.4f V\n", options.load.from, options.load.to,
                            ps_to_us(at), vref);
@@ -296,8 +307,10 @@ int run_step(const SimOptions& options_in) {
     // Step and share over the last 100 us
     session.run_until(end - kShareSpanPs, kStepPollPs);
     const auto after_start = charges(session);
+    uint32_t stages_after = bench.outputs().ps_en;
     session.run_until(end, kStepPollPs);
     const auto after_end = charges(session);
+    stages_after &= bench.outputs().ps_en;
 
     const double lowest = bench.rail().min_vout(at, end);
     const double highest = bench.rail().max_vout(at, end);
@@ -321,10 +334,10 @@ int run_step(const SimOptions& options_in) {
 
     std::string figures;
     const double span_s = kShareSpanPs * 1e-12;
-    const double share_before = share_deviation(session, before_start, before_end, span_s, figures);
+    const double share_before = share_deviation(session, before_start, before_end, stages_before, span_s, figures);
     report.check("current share before", share_before <= options.share_limit_pct,
                  format("%.2f %% (bench limit %.1f %%): %s", share_before, options.share_limit_pct, figures.c_str()));
-    const double share_after = share_deviation(session, after_start, after_end, span_s, figures);
+    const double share_after = share_deviation(session, after_start, after_end, stages_after, span_s, figures);
     report.check("current share after", share_after <= options.share_limit_pct,
                  format("%.2f %% (bench limit %.1f %%): %s", share_after, options.share_limit_pct, figures.c_str()));
 
