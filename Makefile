@@ -122,7 +122,7 @@ formal:
 	@fail=0; for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
 	  echo "formal: $$name"; \
-	  if sby -f -d $(FORMAL_DIR)/$$name $$job > $(FORMAL_DIR)/$$name.log 2>&1; then \
+	  if sby -f --prefix $(FORMAL_DIR)/$$name $$job > $(FORMAL_DIR)/$$name.log 2>&1; then \
 	    echo "formal: $$name PASS"; \
 	  else \
 	    tail -n 20 $(FORMAL_DIR)/$$name.log; echo "formal: $$name FAIL"; fail=1; \

@@ -4,6 +4,7 @@
 
 // Checker modules
 mrt_cal_chk.sv
+mrt_cal_formal_chk.sv
 mrt_fault_chk.sv
 mrt_isense_chk.sv
 mrt_ontime_chk.sv

@@ -1,6 +1,7 @@
 // Checker binds
 
 `include "mrt_cal_bind.svh"
+`include "mrt_cal_formal_bind.svh"
 `include "mrt_fault_bind.svh"
 `include "mrt_isense_bind.svh"
 `include "mrt_ontime_bind.svh"
