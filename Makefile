@@ -49,7 +49,7 @@ help:
 	@echo "make test       unit and top-level tests (make test TESTS='a b' runs some)"
 	@echo "make coverage   tests with line and branch coverage, $(COVERAGE_MIN)% or more"
 	@echo "make formal     SymbiYosys proofs in dv/formal/"
-	@echo "make mutants    the mutant table (make mutants UNITS='cal ontime' runs some units)"
+	@echo "make mutants    the mutant shares of the units (dv/mutants/tests.txt)"
 	@echo "make synth      synthesis of the full build against the ASAP7 slow corner"
 	@echo "make pnr        place and route, then equivalence of the routed netlist"
 
@@ -74,10 +74,15 @@ lint-verilator-%:
 	  || { cat $(LINT_DIR)/verilator-$*.log; echo "lint: verilator, $* build FAILED"; exit 1; }
 	@echo "lint: verilator, $* build clean"
 
+# Waived in slang: a cast that widens a vector in a reduced build (nine lines
+# against eight built) is the same width in the full build, and is kept so that
+# one source serves every build.
+SLANG_WAIVERS := -Wno-useless-cast
+
 lint-slang-%:
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: slang, $* build"
-	@slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -Wextra -Werror \
+	@slang --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -Wextra -Werror $(SLANG_WAIVERS) \
 	  -F $(RTL_LIST) > $(LINT_DIR)/slang-$*.log 2>&1 \
 	  || { cat $(LINT_DIR)/slang-$*.log; echo "lint: slang, $* build FAILED"; exit 1; }
 	@echo "lint: slang, $* build clean"
@@ -134,7 +139,7 @@ formal:
 # Mutants
 
 mutants:
-	@dv/mutants/run.sh $(UNITS)
+	@$(RUN_TESTS) --jobs 2 dv/mutants/tests.txt
 
 clean:
 	rm -rf build

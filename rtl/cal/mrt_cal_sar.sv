@@ -159,7 +159,7 @@ module mrt_cal_sar
     sar_fail       = 1'b0;
     sar_fail_cause = CAUSE_NONE;
 
-    unique case (sar_state_q)
+    case (sar_state_q)
       SAR_IDLE: begin
         if (sar_launch) begin
           sar_state_d = SAR_TRIM_MID;
@@ -240,7 +240,7 @@ module mrt_cal_sar
           sar_fail       = 1'b1;
           sar_fail_cause = CAUSE_RING_RUNAWAY;
         end else begin
-          unique case (sar_slot_q)
+          case (sar_slot_q)
             SLOT_TRIAL: begin
               sar_state_d = SAR_WAIT;
               sar_code_en = 1'b1;
@@ -536,7 +536,9 @@ module mrt_cal_sar
   assign busy_o = (sar_state_q != SAR_IDLE);
   assign result_valid_o = (sar_state_q == SAR_REPORT);
   assign result_cause_o = sar_cause_q;
-  assign result_code_o = sar_code_q;
+  // Report k for a failure in verify, next to its two counts
+  assign result_code_o = ((sar_cause_q != CAUSE_NONE) && (sar_slot_q != SLOT_TRIAL)) ? sar_k_q :
+      sar_code_q;
   assign result_count_k_o = sar_count_k_q;
   assign result_count_k1_o = sar_count_k1_q;
   assign aborted_o = sar_aborted_q;

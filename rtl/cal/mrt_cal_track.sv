@@ -135,7 +135,7 @@ module mrt_cal_track
     track_keep_pair  = 1'b0;
     track_drop_pair  = 1'b0;
 
-    unique case (track_state_q)
+    case (track_state_q)
       TRACK_IDLE: begin
         track_drop_pair = 1'b1;
         if (enable_i) begin

@@ -98,7 +98,7 @@ module mrt_isense
       mul_tag.valid = 1'b1;
       mul_tag.op = MUL_CORRECT;
     end else if (seq_request.average) begin
-      mul_a = MulAW'($signed(filt_total));
+      mul_a = $signed(filt_total);
       mul_b = reciprocal(seq_count);
       mul_tag.valid = 1'b1;
       mul_tag.op = MUL_AVERAGE;

@@ -88,7 +88,7 @@ module mrt_isense_seq
   // Set state
   always_comb begin
     seq_state_d = seq_state_q;
-    unique case (seq_state_q)
+    case (seq_state_q)
       SEQ_IDLE: begin
         if (isns_valid_i) begin
           seq_state_d = SEQ_CORRECT;

@@ -120,7 +120,7 @@ module mrt_isense_share
   end
 
   // Balance is the integrator in fine LSBs, clamped again so a smaller CLAMP acts at once
-  assign balance_limit = BalW'({1'b0, share_clamp_i});
+  assign balance_limit = {1'b0, share_clamp_i};
 
   always_comb begin
     logic signed [BalW-1:0] whole;
