@@ -10,7 +10,7 @@ that they could show with a failing case. Each fault was fixed in the plan
 before the RTL was written. A second review of the corrected plan found five
 further cases (R11 to R15), which were fixed in the same way. The table below
 gives each failing case, its severity, the fix and the test or run that covers
-it. Covering tests marked planned are not yet in the test suite.
+it. A case whose test is not written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +32,7 @@ it. Covering tests marked planned are not yet in the test suite.
        from the synchronizer is judged four cycles after launch, when
        pulse-done is strobed. The minimum off-time floor covers this wait, and
        the delay-line model includes insertion delay.
-     - planned: eop_late_tap
+     - ``tb_ontime_late_eop`` and ``tb_ontime_fine_codes`` (codes 14 and 15 with 800 ps insertion), ``top_ins_offset``
    * - R2
      - A line that stops with end-of-pulse high gives only early events, never
        a missing one, so its phase never falls back and runs up to 15 taps
@@ -43,7 +43,7 @@ it. Covering tests marked planned are not yet in the test suite.
        pulse in a row puts the phase in coarse-only mode, within two periods
        plus a few cycles. Pulse-done never waits for the line, and a run of bad
        pulses is logged once with a repeat count.
-     - planned: ring_stop_fallback
+     - ``top_fault_stop_300k``, ``top_fault_stop_600k``, ``top_fault_stop_1m5``, ``top_fault_stuck_high_300k``, ``top_fault_stuck_high_1m5``
    * - R3
      - Phase 3 is over its current limit when the trigger comes, so its start
        is skipped. Without an on-time the ramp does not rise, no new crossing
@@ -52,7 +52,7 @@ it. Covering tests marked planned are not yet in the test suite.
      - A trigger is a pending request that only an actual start clears, and it
        passes to the next eligible phase in rotation. Eligibility (ready,
        minimum off-time, overcurrent) is registered.
-     - planned: oc_phase_trigger
+     - not written yet: the bench's idle-stage check must first learn that an overcurrent phase is meant to idle
    * - R4
      - With retries aligned to measurement windows, a runaway ring gives up
        after up to 51.2 µs, a SAR that ends on a rail after about 246 µs and a
@@ -64,7 +64,7 @@ it. Covering tests marked planned are not yet in the test suite.
        range, steps of more than two per cycle) retries at once. Soft-start
        begins after the first attempt of every line, and later retries run in
        the background.
-     - planned: startup_cal_fail
+     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``
    * - R5
      - A replica window reads the target plus 40 after one that read the target
        plus 10 at the same code. Tracking steps and queues deltas for every
@@ -75,7 +75,7 @@ it. Covering tests marked planned are not yet in the test suite.
      - The replica steps only after two windows at one code agree within 4
        counts and both are past the tracking threshold. A pair that disagrees
        raises a measurement glitch and queues nothing.
-     - planned: replica_glitch
+     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``
    * - R6
      - Phase 7 is shed and recalibrating when a load step adds it back under
        boost. It starts at once while its ring and trial trim are still on the
@@ -84,7 +84,7 @@ it. Covering tests marked planned are not yet in the test suite.
      - The calibration engine reports a ready flag per line (ring off, line
        output idle through its synchronizer, trim written). The sequencer makes
        an added phase eligible only when it is ready.
-     - planned: add_during_recal
+     - ``top_step_shed`` (add under boost); a step placed in each SAR step is not written yet
    * - R7
      - A line whose boundary code reads 2047 or 2048 from window to window
        fails a strict bracket about a third of the time, so about 0.75% of
@@ -92,7 +92,7 @@ it. Covering tests marked planned are not yet in the test suite.
      - high
      - The bracket allows one count: count(k) at least the target minus one,
        and count(k+1) at most the target.
-     - planned: bracket_boundary
+     - ``top_startup_seed1`` to ``top_startup_seed6``; a line model placed on a boundary code is not written yet
    * - R8
      - With eight phases, 12 V in and 1.50 V out, exactly one phase is always
        on, the emulated ripple is flat and noise sets the triggers. Near 1.52 V
@@ -100,15 +100,15 @@ it. Covering tests marked planned are not yet in the test suite.
      - high
      - A second ramp term restarts at each trigger and falls at a programmed,
        bounded slope, specified bit-exactly.
-     - planned: duty_multiple
+     - ``top_eight_1v50``, ``top_eight_1v52``
    * - R9
      - At the edge where the pulse flop clears, pulse and armed fall together.
        If armed falls first, ``pwm`` is high for the skew after the pulse has
        ended.
      - medium
      - Armed falls only at pulse-done, after the pulse flop.
-     - planned: pulse_gate_armed, and a check that the gate is one cell in the
-       synthesized netlist
+     - the on-time checker's armed assertions in every simulation; the
+       one-cell check of the synthesized netlist is not done yet
    * - R10
      - Summing Kp·e and Ki·e with the integrator and Kd·Δe takes two chained
        32-bit adds (2.2 ns), and the Δe subtraction sits in front of the 1.5 ns
@@ -116,8 +116,8 @@ it. Covering tests marked planned are not yet in the test suite.
      - medium
      - Kd·e(n−1) is stored, and the terms are reduced by a carry-save tree into
        one add. Seven stages remain.
-     - planned: synthesis at 400 MHz with positive slack, and
-       adc_to_pwm_latency
+     - ``top_latency``, ``top_latency_kp6`` (6 cycles measured), and ``make
+       synth`` (see the README for the slack)
    * - R11
      - The rail restarts while the output still holds 0.6 V. Soft-start begins
        at a reference of 0 V, the error clips at −256 mV, and overvoltage fires
@@ -126,7 +126,7 @@ it. Covering tests marked planned are not yet in the test suite.
      - During soft-start the power stages stay disabled, the integrator is held
        and relative overvoltage is masked until the rising reference meets the
        output (the error is no longer negative) or the ramp ends.
-     - planned: restart_precharged
+     - ``top_restart_rail_en``, ``top_restart_overtemp``
    * - R12
      - A SAR always ends with count(k) at or above the target and count(k+1)
        below it, whatever the trim curve. A faulty code 32 that reads 2260
@@ -135,7 +135,7 @@ it. Covering tests marked planned are not yet in the test suite.
      - high
      - The bracket also fails when the chosen code's count is further from the
        target than a programmable limit, 24 counts by default.
-     - planned: trim_nonmono_bracket
+     - ``top_fault_trim_nonmono``, and the bracket proof in ``make formal``
    * - R13
      - A phase that is added back during a retry returns a failed line to fine
        mode.
@@ -143,14 +143,14 @@ it. Covering tests marked planned are not yet in the test suite.
      - A phase goes coarse-only at its first failed attempt, and only a passing
        attempt restores fine mode. An abort restores the last good trim only if
        no attempt has failed since the last pass.
-     - planned: add_during_retry
+     - the trim hand-off proof in ``make formal``; no simulation test adds a phase back during a retry yet
    * - R14
      - The line's insertion delay alone is larger than the on-time error limit.
      - high
      - A per-line insertion offset, a register in fine LSBs, is subtracted from
        Ton before Ton is split into count and tap. The measured pulse width is
        scored.
-     - planned: insertion_offset
+     - ``top_ins_offset``, ``tb_ontime_balance_offset``
    * - R15
      - A phase that stays shed after its recalibration misses the tracking
        deltas.
@@ -158,4 +158,4 @@ it. Covering tests marked planned are not yet in the test suite.
      - Deltas are queued for every calibrated phase in fine mode, shed phases
        included, and applied before the phase is reported ready. After a
        passing recalibration only the deltas since that calibration count.
-     - planned: shed_tracking_deltas
+     - not written yet (a drift run with a phase held shed)

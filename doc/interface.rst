@@ -775,8 +775,11 @@ ticks, n is above MIN_PHASES and boost is low, and one phase is added when
 I > ADD_THRESHOLD x n. One add or shed runs at a time. Clearing SHED_DWELL.EN,
 or the rail stopping, adds every shed phase back. The highest
 active index is shed first and phases come back in the reverse order. Under
-boost every shed phase is added at once. A shed phase stops being active
-after its last pulse-done, its stage is disabled, and it is recalibrated. An
+boost every shed phase is added at once. A phase chosen for shedding is not
+picked again. It stops being active after its last pulse-done, its stage is
+disabled, and it is recalibrated. That last pulse is complete and keeps its
+verdict, because only a pulse whose stages are disabled before its pulse-done
+counts as cut. An
 added phase becomes active only when its line reports ready.
 
 On-time generator

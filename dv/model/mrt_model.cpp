@@ -230,7 +230,10 @@ void Model::observe_phase(const PortSample& now, int phase) {
     }
 
     // Cut the pulse when its stages drop, which also leaves it without a verdict
-    if (!enable && enable_before_[phase]) {
+    // A fine pulse stays open for one cycle after its pulse-done, so a shed
+    // phase loses its stage there. Only a drop before the pulse-done cuts it.
+    const bool in_progress = pulse.count < 0 || cycle < pulse.done();
+    if (!enable && enable_before_[phase] && in_progress) {
       if (pwm_before_[phase]) {
         checks_.stage_cut.score(!pwm, format("phase %d: stages off in cycle %llu, pwm still high", phase, ull(cycle)));
       }
