@@ -30,85 +30,92 @@ because the feature or the test is not built yet.
      - Test
      - Status
    * - Every fine code 0 to 15, pulse width against command
-     - ontime unit testbench
+     - ``tb_ontime_fine_codes``
      - written
    * - Codes 14 and 15 with the largest insertion delay, no bad pulse
-     - ontime unit testbench
+     - ``tb_ontime_late_eop``, ``tb_ontime_fine_codes``
      - written
    * - Missing and early end of pulse, pulse bounded at C + 2
-     - ontime unit testbench
+     - ``tb_ontime_stuck_eop``
      - written
    * - Ton limits at 300 kHz, 1.5 MHz, 0.5 V and 1.52 V
-     - ontime unit testbench
+     - ``tb_ontime_ton_range``
      - written
    * - Coarse-only soft-start and regulation at 600 kHz
-     - top ``startup_coarse``
+     - ``top_coarse_600k``
      - written
    * - Eight phases at 1.50 V and 1.52 V from 12 V, steady interleave
-     - top ``interleave_150``, ``interleave_152``
+     - ``top_eight_1v50``, ``top_eight_1v52``
      - written
    * - VID change with slew
-     - top ``vid_change``
+     - ``top_vid_change``
      - written
    * - Every register, shadow and commit, PSLVERR
-     - top ``regs_all``
+     - ``top_regs_all``, ``top_apb_unmapped``, ``top_commit_live``
      - written
-   * - Core reset mid-pulse and mid-APB, access in the first cycle after
-       reset
-     - top ``reset_traffic``
+   * - Core reset mid-pulse and mid-APB, access in the first cycle after reset
+     - ``top_reset_midrun``, ``tb_ontime_reset_pulse``
      - written
    * - Random initial state
-     - top ``rand_init``
+     - ``top_rand_init``, ``tb_ontime_random_*``
      - written
    * - Error sample to PWM within 8 cycles
-     - top ``latency``
+     - ``top_latency``, ``top_latency_kp6``
      - written
    * - Restart into a charged output, no false overvoltage
-     - top ``restart_charged``
+     - ``top_restart_rail_en``, ``top_restart_overtemp``
      - written
    * - Insertion offset removed from the pulse width
-     - ontime unit testbench, top ``ins_offset``
+     - ``tb_ontime_balance_offset``, ``top_ins_offset``
      - written
    * - Startup calibration across 35 % spread and 3 % mismatch, many seeds
-     - top ``startup_spread``
-     - planned
+     - ``top_startup_seed1`` to ``top_startup_seed6``
+     - written
    * - All eight phases calibrated within 1 ms
-     - top ``startup_spread``
-     - planned
-   * - Line stopped in operation, stuck low and stuck high, at 300 kHz and
-       1.5 MHz, fallback within three periods
-     - top ``fault_ring_stop``
-     - planned
+     - ``top_startup_seed*``
+     - written
+   * - Line stopped in operation, stuck low and stuck high, at 300 kHz and 1.5 MHz, fallback within three periods
+     - ``top_fault_stop_*``, ``top_fault_stuck_high_*``
+     - written
    * - Stopped or runaway ring at startup out of retries within 50 us
-     - top ``fault_startup``
-     - planned
+     - ``top_fault_runaway_startup``
+     - written
    * - Non-monotonic trim detected by the bracket distance limit
-     - cal unit testbench, top ``fault_trim_nonmono``
-     - planned
+     - ``top_fault_trim_nonmono``, ``make formal``
+     - written
    * - Failed retry leaves the phase coarse-only when it is added back
-     - top ``shed_add_retry``
-     - planned
+     - ``make formal`` (hand-off proof)
+     - proof only, no simulation test
    * - Replica glitch never moves a phase trim
-     - top ``fault_meas_glitch``
-     - planned
+     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``
+     - written
    * - Shed phase receives the tracking deltas before it is ready again
-     - top ``shed_drift``
+     - drift run with a phase held shed
      - planned
    * - Boundary code within one count of the target, no cause
-     - cal unit testbench
+     - line model on a boundary code
      - planned
    * - Ring stopping mid-window, reset mid-SAR, voltage ramp during tracking
-     - cal unit testbench, top ``drift``
-     - planned
+     - ``top_fault_stop_*``, ``make formal`` (reset mid-SAR), ``top_drift_25_105``
+     - written, a VID ramp during tracking is planned
    * - Per-phase overcurrent held on one phase, every trigger served
-     - top ``oc_phase``
+     - one phase held over its limit
      - planned
    * - Load step during a shed phase's recalibration
-     - top ``shed_step``
-     - planned
-   * - Shedding during a replica window
-     - top ``shed_replica``
-     - planned
+     - ``top_step_shed``
+     - written, a step in each SAR step is planned
+   * - Shed dwell and hysteresis
+     - ``top_shed_dwell``
+     - written
    * - Current sharing with offset and gain errors
-     - top ``share``
-     - planned
+     - ``top_share_errors``
+     - written
+   * - Telemetry read over APB
+     - ``top_telemetry``
+     - written
+   * - Protections and responses
+     - ``top_protect_states``, ``top_hiccup_limit``, ``top_overtemp_hot``
+     - written
+   * - Reduced builds
+     - ``top_reduced_*``
+     - written

@@ -63,8 +63,8 @@ module mrt_cal_chk
       logic        [DevW-1:0] dist_k1;
       dev_k = DevW'(chk_entry[line].count_k) - DevW'(cal_cfg_i.target_count);
       dev_k1 = DevW'(chk_entry[line].count_k1) - DevW'(cal_cfg_i.target_count);
-      dist_k = dev_k[DevW-1] ? DevW'(-dev_k) : DevW'(dev_k);
-      dist_k1 = dev_k1[DevW-1] ? DevW'(-dev_k1) : DevW'(dev_k1);
+      dist_k = dev_k[DevW-1] ? -dev_k : dev_k;
+      dist_k1 = dev_k1[DevW-1] ? -dev_k1 : dev_k1;
       chk_bracket[line] = (dev_k >= -DevW'(1)) && (dev_k1 <= DevW'(0)) &&
           ((dist_k <= DevW'(cal_cfg_i.bracket_limit)) ||
            (dist_k1 <= DevW'(cal_cfg_i.bracket_limit)));
@@ -161,12 +161,16 @@ module mrt_cal_chk
     end
   end
 
-  // Check that done follows a finished attempt. The rail state plays no
-  // part, because DONE stays high in OFF after a calibration.
+  // Check the startup status
   all_done_after_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cal_status_o.all_done |-> (chk_finished_q || (|chk_fell)))
   else $error("all_done before any attempt has finished");
+
+  all_done_rail_on :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cal_status_o.all_done |-> (fault_ctrl_i.rail_state != RAIL_OFF))
+  else $error("all_done while the rail is off");
 
   // Check the idle replica of a build without tracking
   if (!ENABLE_TRACKING) begin : g_no_track

@@ -111,7 +111,7 @@ module mrt_cal
   logic       [ NumLines-1:0]             table_passed;
   logic       [ NumLines-1:0]             table_gave_up;
   logic       [ NumLines-1:0]             first_done_q;
-  logic                                   all_done_q;
+  logic                                   all_done;
   logic       [ NumLines-1:0]             skipped_q;
 
   // Time the windows
@@ -410,31 +410,26 @@ module mrt_cal
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      all_done_q <= 1'b0;
-    end else begin
-      all_done_q <= !ctrl_rail_off && ((first_done_q[NumBuilt-1:0] | ~ctrl_required) == '1);
-    end
-  end
+  // Release soft-start once every required line has a result
+  assign all_done = !ctrl_rail_off && ((first_done_q[NumBuilt-1:0] | ~ctrl_required) == '1);
 
   // Drive the outputs
-  assign dl_trim_o                = line_trim;
-  assign dl_ring_en_o             = ring_en_q;
+  assign dl_trim_o = line_trim;
+  assign dl_ring_en_o = ring_en_q;
 
   assign cal_fault_o.result_valid = result_valid_q;
   assign cal_fault_o.result_cause = result_cause_q;
-  assign cal_fault_o.aborted      = NumLines'(sar_aborted);
+  assign cal_fault_o.aborted = NumLines'(sar_aborted);
   assign cal_fault_o.replica_step = track_step_up || track_step_down;
 
-  assign cal_ready_o.ready        = phase_ready;
-  assign cal_ready_o.calibrating  = sar_busy[NumPhases-1:0];
+  assign cal_ready_o.ready = phase_ready;
+  assign cal_ready_o.calibrating = sar_busy[NumPhases-1:0];
 
-  assign cal_status_o.busy        = line_busy;
-  assign cal_status_o.passed      = table_passed;
-  assign cal_status_o.failed      = table_gave_up;
-  assign cal_status_o.skipped     = skipped_q;
-  assign cal_status_o.all_done    = all_done_q;
+  assign cal_status_o.busy = line_busy;
+  assign cal_status_o.passed = table_passed;
+  assign cal_status_o.failed = table_gave_up;
+  assign cal_status_o.skipped = skipped_q;
+  assign cal_status_o.all_done = all_done;
 
   for (genvar line = 0; line < NumLines; line++) begin : g_entry
     assign cal_status_o.table_entries[line] = table_q[line];
