@@ -144,8 +144,13 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   from the ports and STATUS reads and reports every resynchronization.
 - Not yet written: a per-phase overcurrent test with one phase held over its
   limit, a load step placed in each SAR step of a shed phase's recalibration,
-  a drift run with a phase held shed, and a line model placed so that a
-  boundary code sits within one count of the target. Aborts of a
+  a phase added back during a failed recalibration's retry, a drift run with a
+  phase held shed, shedding during a replica window, a VID ramp during
+  tracking, and a line model placed so that a boundary code sits within one
+  count of the target.
+- The calibration engine has no unit testbench of its own written from the
+  specification. Its behaviour is tested at the top level and by the proofs
+  only. Aborts of a
   recalibration are covered by the hand-off proof only, because no simulation
   reaches one.
 - A PHASE_EN change that disables a phase with a pulse in progress drops its
