@@ -116,8 +116,8 @@ with it. The targets are the requirements' figures.
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | SAR and trim hand-off proofs | every property proved, unbounded | | `make formal` |
-| Line and branch coverage | COVERAGE_FIGURES | 90 % | `make coverage` |
-| Mutants killed | MUTANT_FIGURES | 30 drawn | `make mutants` |
+| Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
+| Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,605 cells, 6,711 um2; worst core slack -110 ps before layout, +41 ps in the synthesis tool's layout estimate; ring clocks +1,734 ps | no negative slack | `make synth` |
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
@@ -128,12 +128,13 @@ The loop registers are at their reset values in every figure above.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
-- Mutants that survive their test (`make mutants`): m002, m003 and m004 set a
-  command strobe in reset, m007 writes the same constant with a wider cast,
-  m009 and m017 change reset values of flops that are written before they are
-  used, and m022 breaks the timestamp correction of a cause written across a
-  256 us boundary. No equivalence proof has been run for them, and no test
-  reaches m022.
+- Twelve mutants survive their test (`make mutants`). m002, m003 and m004
+  set a command strobe in reset, m007 writes the same constant with a wider
+  cast, and m009, m011 and m017 change reset values of flops that are written
+  before they are used. These look equivalent, but no proof has been run. No
+  test reaches m022 (a timestamp written across a 256 us boundary), m025 (a
+  queued delta applied outside its slot), m026 (a glitch on a phase's verify
+  window), or m028 and m030 (the glitch differences of tracking and verify).
 - The core clock misses 2.5 ns by 110 ps before layout on the path from the
   LEAK setting through ramp term one's leak shifter into its accumulator.
   The synthesis tool's layout estimate meets it by 41 ps, but the design has
