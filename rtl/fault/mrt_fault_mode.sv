@@ -179,6 +179,7 @@ module mrt_fault_mode
   end
 
   // Drive the outputs
+  assign fault_cal_o.recover      = '0;
   assign fault_cal_o.retry        = retry_q;
   assign fault_cal_o.give_up      = give_up_q;
   assign fault_cal_o.track_freeze = track_freeze_q;

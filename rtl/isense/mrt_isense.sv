@@ -199,6 +199,8 @@ module mrt_isense
       seq_out_i.start,
       seq_out_i.shed,
       seq_out_i.add,
+      seq_out_i.recal,
+      seq_out_i.takeout,
       seq_out_i.active_count,
       seq_out_i.pending,
       limit_cfg_i.ov_threshold,

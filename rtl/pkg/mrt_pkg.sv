@@ -124,6 +124,14 @@ package mrt_pkg;
     RAIL_LATCHED     = 3'd6
   } rail_state_e;
 
+  // Per-phase take-out state, owned by the sequencer
+  typedef enum logic [1:0] {
+    TAKEOUT_IN    = 2'd0,
+    TAKEOUT_DRAIN = 2'd1,
+    TAKEOUT_OUT   = 2'd2,
+    TAKEOUT_RECAL = 2'd3
+  } takeout_e;
+
   // Per-phase timing mode
   typedef enum logic {
     MODE_COARSE = 1'b0,
@@ -259,11 +267,16 @@ package mrt_pkg;
   } vloop_fault_t;
 
   // Phase sequencer to on-time, calibration, fault and registers
+  // shed and add strobe when a phase leaves or re-enters rotation, for a shed
+  // or a PHASE_EN change alike; recal strobes at the pulse-done of a phase
+  // that is still out.
   typedef struct packed {
     logic [NumPhases-1:0] start;
     logic [NumPhases-1:0] active;
     logic [NumPhases-1:0] shed;
     logic [NumPhases-1:0] add;
+    logic [NumPhases-1:0] recal;
+    takeout_e [NumPhases-1:0] takeout;
     logic [PhaseIdxW:0]   active_count;
     logic                 pending;
   } seq_out_t;
@@ -316,7 +329,9 @@ package mrt_pkg;
   } cal_status_t;
 
   // Fault manager to calibration
+  // recover strobes at a bad-pulse fallback to start an attempt on that line.
   typedef struct packed {
+    logic [NumPhases-1:0] recover;
     logic [NumLines-1:0] retry;
     logic [NumLines-1:0] give_up;
     logic                track_freeze;

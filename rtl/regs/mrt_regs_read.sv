@@ -220,6 +220,8 @@ module mrt_regs_read
       seq_out_i.start,
       seq_out_i.shed,
       seq_out_i.add,
+      seq_out_i.recal,
+      seq_out_i.takeout,
       seq_out_i.active_count,
       seq_out_i.pending,
       ontime_out_i.on,

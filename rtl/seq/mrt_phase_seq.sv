@@ -249,6 +249,10 @@ module mrt_phase_seq
   assign seq_out_o.active       = active_q;
   assign seq_out_o.shed         = shed_event;
   assign seq_out_o.add          = add_event;
+  assign seq_out_o.recal        = shed_event;
+  for (genvar p = 0; p < NumPhases; p++) begin : g_takeout
+    assign seq_out_o.takeout[p] = active_q[p] ? TAKEOUT_IN : TAKEOUT_OUT;
+  end
   assign seq_out_o.active_count = active_count_q;
   assign seq_out_o.pending      = pending_q;
   assign ps_en_o                = active_q;
