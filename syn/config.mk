@@ -26,3 +26,6 @@ export PLACE_DENSITY = 0.60
 # Repair
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Sign-off figures of each corner, read by syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(MRT_SYN_DIR)/pnr_signoff.tcl

@@ -1,0 +1,27 @@
+# Murter-COT sign-off figures
+
+# Open the sign-off report
+# The flow's own reports give one worst slack over all corners, so the slack of
+# each corner is written here, where syn/pnr_report.py reads it by corner name.
+set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+set signoff [open $signoff_file w]
+
+# Record whether every net is routed
+puts $signoff [format "routed %s" [expr {[design_is_routed] ? "yes" : "no"}]]
+
+# Record the worst setup and hold slack of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
+      -group_path_count 1]
+    if {[llength $ends] == 0} {
+      puts $signoff [format "corner %s %s none" $corner $check]
+    } else {
+      set slack [[[lindex $ends 0] path] slack]
+      puts $signoff [format "corner %s %s %s" $corner $check [sta::format_time $slack 2]]
+    }
+  }
+}
+
+close $signoff
+puts "Sign-off figures written to $signoff_file"
