@@ -51,6 +51,13 @@ read_rtl -top $top -ignore_assertions {*}[list_files $file_list]
 set_design_rules -same_polarity
 read_sdc $sdc
 
+# Aim short of the period
+# gatesyn trades all the time that its own layout estimate leaves for area, so
+# paths through the nets that stay unbuffered until placement come out late
+# before layout. Aiming at 92% of the period keeps 200 ps for those nets and
+# for what the estimate misses, for under 0.1% more area.
+set_layout_estimate -figures {aim 0.92}
+
 synthesize
 
 # Netlist and reports
@@ -95,3 +102,11 @@ if {$worst >= 1e30} {
   puts $summary [format "slack_ps outputs %.1f" $worst]
 }
 close $summary
+
+# Worst path of each clock group
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  report_checks -to [all_registers -clock $name -data_pins] -path_count 1 -digits 1 \
+    >> $out_dir/paths.txt
+}
+report_checks -to [all_outputs] -path_count 1 -digits 1 >> $out_dir/paths.txt

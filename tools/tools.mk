@@ -14,6 +14,10 @@ EQUIV_DIR := $(MRT_BUILD_ROOT)/pnr/equiv
 TOOLS_DIR := $(CURDIR)/tools
 SDC_FILE := $(CURDIR)/syn/mrt_top.sdc
 LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
+LAYOUT_REPORT := $(CURDIR)/syn/pnr_report.py
+
+# Corners of syn/config.mk, by the names that the layout reports give them
+LAYOUT_CORNERS := slow=WC fast=BC
 
 # ASAP7 slow corner, regular threshold voltage; the first file sets the units
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -81,7 +85,8 @@ pnr: synth
 	  SYNTH_NETLIST_FILES=$(SYNTH_DIR)/$(TOP).v NUM_CORES=$(JOBS) \
 	  > $(PNR_DIR).log 2>&1 \
 	  || { tail -n 60 $(PNR_DIR).log; echo "pnr: FAILED, see $(PNR_DIR).log"; exit 1; }
-	@python3 $(TOOLS_DIR)/pnr_check.py $(PNR_DIR)/logs/asap7/$(TOP)/base
+	@python3 $(LAYOUT_REPORT) --reports $(PNR_DIR)/reports/asap7/$(TOP)/base \
+	  --logs $(PNR_DIR)/logs/asap7/$(TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS))
 	@echo "pnr: equivalence of the routed netlist and the RTL"
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in
