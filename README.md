@@ -70,7 +70,7 @@ at its ports and registers is specified in `doc/interface.rst`.
 | `dv/mutants/` | mutant table and scripts |
 | `dv/tests/` | top-level test list, known issues, test inputs |
 | `doc/` | specification, design review, test plan |
-| `syn/` | timing constraints and router settings |
+| `syn/` | timing constraints, router settings and the layout report check |
 | `sw/` | register header |
 | `tools/` | recipes for the team's synthesis, layout, simulation and equivalence tools |
 
@@ -89,6 +89,7 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 | `make coverage` | tests with line and branch coverage |
 | `make mutants` | the mutant table |
 | `make synth` | synthesis of the full design at 400 MHz |
+| `make pnr` | place and route at the slow and fast corners, the layout report check and the equivalence of the routed netlist |
 
 `mrt_sim` is built by `make -f dv/sim/sim.mk` into `build/sim/mrt_sim` and
 takes the commands that `dv/sim/README.rst` describes, for example:
@@ -118,7 +119,7 @@ with it. The targets are the requirements' figures.
 | SAR and trim hand-off proofs | every property proved, unbounded | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
 | Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
-| Synthesis of the full design at 2.5 ns, slow corner | 41,605 cells, 6,711 um2; worst core slack -110 ps before layout, +41 ps in the synthesis tool's layout estimate; ring clocks +1,734 ps | no negative slack | `make synth` |
+| Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
@@ -135,11 +136,17 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   test reaches m022 (a timestamp written across a 256 us boundary), m025 (a
   queued delta applied outside its slot), m026 (a glitch on a phase's verify
   window), or m028 and m030 (the glitch differences of tracking and verify).
-- The core clock misses 2.5 ns by 110 ps before layout on the path from the
-  LEAK setting through ramp term one's leak shifter into its accumulator.
-  The synthesis tool's layout estimate meets it by 41 ps, but the design has
-  not been placed and routed at full size, so `make pnr` and the equivalence
-  of a routed netlist have not been run on it.
+- The design has not been placed and routed at full size, so `make pnr` has
+  not been run on it: there are no slack figures after layout at either
+  corner, and no routed netlist has been proved equal to the RTL. The
+  synthesis figures above are timed before layout, with synthesis aimed at
+  92% of the period to leave room for the layout (`tools/README.rst`).
+- The layout report check (`syn/pnr_report.py`) and the sign-off step that
+  writes the slack of each corner have been run through the stock flow on a
+  small design only, and the check on sample reports (`pnr_report_reader`).
+  No report with a router DRC violation has been seen, so the check counts
+  lines that begin with `violation type:` and fails on any other line that
+  it does not understand.
 - The reference model does not predict protection responses, the cause log's
   timing, the end of calibration or add and shed decisions. It follows them
   from the ports and STATUS reads and reports every resynchronization.
