@@ -32,6 +32,7 @@ vloop/mrt_vloop_ramp.sv
 // Phase sequencer
 seq/mrt_phase_seq.sv
 seq/mrt_phase_seq_shed.sv
+seq/mrt_phase_seq_takeout.sv
 
 // On-time generator
 ontime/mrt_ontime.sv

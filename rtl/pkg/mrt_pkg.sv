@@ -267,9 +267,9 @@ package mrt_pkg;
   } vloop_fault_t;
 
   // Phase sequencer to on-time, calibration, fault and registers
-  // shed and add strobe when a phase leaves or re-enters rotation, for a shed
-  // or a PHASE_EN change alike; recal strobes at the pulse-done of a phase
-  // that is still out.
+  // A phase is active while its take-out state is IN or DRAIN. shed and recal
+  // strobe together when it leaves rotation, for a shed or a cleared PHASE_EN
+  // bit alike, and add strobes when its return starts.
   typedef struct packed {
     logic [NumPhases-1:0] start;
     logic [NumPhases-1:0] active;

@@ -100,12 +100,47 @@ module mrt_phase_seq
   phase_index_t                              rotation_base_q;
   logic         [NumPhases-1:0][MinOffW-1:0] off_gap_q;
 
-  // Add and shed
-  phase_mask_t                               member;
-  phase_mask_t                               rotation;
+  // Take phases out and back
+  phase_mask_t                               shed_mark;
+  phase_mask_t                               wanted;
+  phase_mask_t                               in_next;
+  phase_mask_t                               active_next;
+  phase_mask_t                               settled;
+  takeout_e     [NumPhases-1:0]              takeout;
+  phase_mask_t                               in_rotation;
   phase_mask_t                               shed_event;
   phase_mask_t                               add_event;
+  phase_mask_t                               recal_event;
 
+  assign wanted = timing_cfg_i.phase_en & ~shed_mark;
+
+  mrt_phase_seq_takeout u_takeout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .running_i    (rail_running),
+      .wanted_i     (wanted),
+      .busy_i       (ontime_out_i.busy),
+      .start_i      (start_q),
+      .done_i       (ontime_out_i.done),
+      .fine_i       (fault_ctrl_i.fine_mode),
+      .ready_i      (cal_ready_i.ready),
+      .calibrating_i(cal_ready_i.calibrating),
+      .takeout_o    (takeout),
+      .in_next_o    (in_next),
+      .active_next_o(active_next),
+      .settled_o    (settled),
+      .shed_o       (shed_event),
+      .add_o        (add_event),
+      .recal_o      (recal_event)
+  );
+
+  always_comb begin
+    for (int p = 0; p < NumPhases; p++) begin
+      in_rotation[p] = takeout[p] == TAKEOUT_IN;
+    end
+  end
+
+  // Mark phases for shedding
   if (ENABLE_SHEDDING) begin : g_shed
     mrt_phase_seq_shed u_shed (
         .clk_i           (clk_i),
@@ -119,22 +154,14 @@ module mrt_phase_seq
         .boost_i         (vloop_seq_i.boost),
         .running_i       (rail_running),
         .phase_en_i      (timing_cfg_i.phase_en),
-        .active_i        (active_q),
+        .in_rotation_i   (in_rotation),
+        .settled_i       (settled),
         .active_count_i  (active_count_q),
-        .busy_i          (ontime_out_i.busy),
-        .start_i         (start_q),
-        .ready_i         (cal_ready_i.ready),
         .total_i         (isense_out_i.total_filtered),
-        .member_o        (member),
-        .rotation_o      (rotation),
-        .shed_o          (shed_event),
-        .add_o           (add_event)
+        .shed_mark_o     (shed_mark)
     );
   end else begin : g_no_shed
-    assign member     = '1;
-    assign rotation   = '1;
-    assign shed_event = '0;
-    assign add_event  = '0;
+    assign shed_mark = '0;
 
     // Leave the shedding inputs unconnected in this build
     logic unused_shed_inputs;
@@ -146,13 +173,14 @@ module mrt_phase_seq
         limit_cfg_i.min_phases,
         ref_out_i.us_tick,
         isense_out_i.total_filtered,
-        cal_ready_i.ready
+        in_rotation,
+        settled
     };
   end
 
   // Form the next active set
   phase_mask_t active_d;
-  assign active_d = {NumPhases{rail_running}} & timing_cfg_i.phase_en & member;
+  assign active_d = {NumPhases{rail_running}} & active_next;
 
   // Track the off-time gap in edges after each pulse-done
   // off_gap_q in cycle t is the gap between the last pulse-done edge and a
@@ -172,10 +200,10 @@ module mrt_phase_seq
 
   // Register eligibility for the next cycle's pick
   phase_mask_t eligible_d;
-  // Line readiness gates only the return of a shed phase, inside the shed
-  // controller, so a coarse-only line retrying in the background still switches.
-  assign eligible_d = active_d & rotation & ~isense_out_i.oc_phase_now &
-                      off_time_met & {NumPhases{fault_ctrl_i.stages_enable}};
+  // Line readiness gates only a return to rotation, inside the take-out
+  // states, so a coarse-only line retrying in the background still switches.
+  assign eligible_d = {NumPhases{rail_running}} & in_next & ~isense_out_i.oc_phase_now &
+                      off_time_met;
 
   // Pick in rotation order from the registered eligibility
   phase_mask_t  pickable;
@@ -186,7 +214,9 @@ module mrt_phase_seq
   phase_mask_t  start_d;
   phase_index_t rotation_base_d;
 
-  assign pickable = eligible_q & ~ontime_out_i.busy & ~start_q;
+  // Mask the phases taken out in this cycle, so none is started after its
+  // PHASE_EN bit clears or its shed mark sets.
+  assign pickable = eligible_q & ~ontime_out_i.busy & ~start_q & wanted;
   assign pickable_rotated = rotate_right(pickable, rotation_base_q);
   assign first_rotated = lowest_one(pickable_rotated);
   assign request = pending_q || vloop_seq_i.trigger;
@@ -249,10 +279,8 @@ module mrt_phase_seq
   assign seq_out_o.active       = active_q;
   assign seq_out_o.shed         = shed_event;
   assign seq_out_o.add          = add_event;
-  assign seq_out_o.recal        = shed_event;
-  for (genvar p = 0; p < NumPhases; p++) begin : g_takeout
-    assign seq_out_o.takeout[p] = active_q[p] ? TAKEOUT_IN : TAKEOUT_OUT;
-  end
+  assign seq_out_o.recal        = recal_event;
+  assign seq_out_o.takeout      = takeout;
   assign seq_out_o.active_count = active_count_q;
   assign seq_out_o.pending      = pending_q;
   assign ps_en_o                = active_q;
@@ -289,8 +317,6 @@ module mrt_phase_seq
       ontime_out_i.base_ton,
       ontime_out_i.vin_avg,
       ontime_out_i.eop_level,
-      cal_ready_i.calibrating,
-      fault_ctrl_i.fine_mode,
       fault_ctrl_i.integ_hold,
       fault_ctrl_i.ov_mask,
       fault_ctrl_i.ss_restart,

@@ -14,16 +14,11 @@ module mrt_phase_seq_shed
     input  logic                 boost_i,
     input  logic                 running_i,
     input  logic [NumPhases-1:0] phase_en_i,
-    input  logic [NumPhases-1:0] active_i,
+    input  logic [NumPhases-1:0] in_rotation_i,
+    input  logic [NumPhases-1:0] settled_i,
     input  logic [  PhaseIdxW:0] active_count_i,
-    input  logic [NumPhases-1:0] busy_i,
-    input  logic [NumPhases-1:0] start_i,
-    input  logic [NumPhases-1:0] ready_i,
     input  logic [     TotW-1:0] total_i,
-    output logic [NumPhases-1:0] member_o,
-    output logic [NumPhases-1:0] rotation_o,
-    output logic [NumPhases-1:0] shed_o,
-    output logic [NumPhases-1:0] add_o
+    output logic [NumPhases-1:0] shed_mark_o
 );
 
   // A threshold times a phase count of up to NumPhases
@@ -31,31 +26,19 @@ module mrt_phase_seq_shed
 
   typedef logic [NumPhases-1:0] phase_mask_t;
 
-  // Membership of one phase
-  typedef enum logic [1:0] {
-    MEMBER_KEPT   = 2'd0,
-    MEMBER_DRAIN  = 2'd1,
-    MEMBER_SHED   = 2'd2,
-    MEMBER_ADDING = 2'd3
-  } member_e;
+  phase_mask_t               shed_mark_q;
+  phase_mask_t               shed_mark_d;
 
-  member_e     [NumPhases-1:0] member_q;
-  member_e     [NumPhases-1:0] member_d;
-  phase_mask_t                 shed_q;
-  phase_mask_t                 shed_d;
-  phase_mask_t                 add_q;
-  phase_mask_t                 add_d;
+  logic        [ LimitW-1:0] shed_limit_q1;
+  logic        [ LimitW-1:0] add_limit_q1;
+  logic        [PhaseIdxW:0] limit_count_q1;
+  logic                      total_below_q2;
+  logic                      total_above_q2;
+  logic        [PhaseIdxW:0] limit_count_q2;
 
-  logic        [   LimitW-1:0] shed_limit_q1;
-  logic        [   LimitW-1:0] add_limit_q1;
-  logic        [  PhaseIdxW:0] limit_count_q1;
-  logic                        total_below_q2;
-  logic                        total_above_q2;
-  logic        [  PhaseIdxW:0] limit_count_q2;
-
-  logic        [      UsW-1:0] dwell_q;
-  logic        [      UsW-1:0] dwell_d;
-  logic                        dwell_en;
+  logic        [    UsW-1:0] dwell_q;
+  logic        [    UsW-1:0] dwell_d;
+  logic                      dwell_en;
 
   // Scale a threshold by a phase count with shifts and adds
   function automatic logic [LimitW-1:0] scale_by_count(logic [TotW-1:0] threshold,
@@ -120,21 +103,6 @@ module mrt_phase_seq_shed
     end
   end
 
-  // Find the phases in each membership state
-  phase_mask_t kept;
-  phase_mask_t draining;
-  phase_mask_t shed_now;
-  phase_mask_t adding;
-
-  always_comb begin
-    for (int p = 0; p < NumPhases; p++) begin
-      kept[p]     = member_q[p] == MEMBER_KEPT;
-      draining[p] = member_q[p] == MEMBER_DRAIN;
-      shed_now[p] = member_q[p] == MEMBER_SHED;
-      adding[p]   = member_q[p] == MEMBER_ADDING;
-    end
-  end
-
   // Decide one add or shed at a time
   // The compare results are used only once they were formed from the current
   // count, because a count change takes two cycles to reach them.
@@ -146,7 +114,7 @@ module mrt_phase_seq_shed
   logic add_go;
 
   assign compare_fresh = limit_count_q2 == active_count_i;
-  assign change_idle = ~|(draining | adding);
+  assign change_idle = &settled_i;
   assign restore_all = ~shed_en_i | ~running_i;
   assign shed_armed = ~restore_all & ~boost_i & change_idle & compare_fresh & total_below_q2;
   assign shed_go = shed_armed & (dwell_q >= dwell_us_i) & (active_count_i > min_phases_i);
@@ -154,8 +122,8 @@ module mrt_phase_seq_shed
 
   phase_mask_t shed_pick;
   phase_mask_t add_pick;
-  assign shed_pick = shed_go ? highest_one(active_i & kept) : '0;
-  assign add_pick  = add_go ? lowest_one(shed_now & phase_en_i) : '0;
+  assign shed_pick = shed_go ? highest_one(in_rotation_i & ~shed_mark_q) : '0;
+  assign add_pick  = add_go ? lowest_one(shed_mark_q & phase_en_i) : '0;
 
   // Count the dwell in microsecond ticks
   always_comb begin
@@ -170,69 +138,29 @@ module mrt_phase_seq_shed
     end
   end
 
-  // Step each phase through its membership states
+  // Mark a phase for shedding, and clear the mark to add it back
+  // Boost, a cleared SHED_DWELL.EN or a stopped rail clears every mark.
   always_comb begin
-    for (int p = 0; p < NumPhases; p++) begin
-      member_d[p] = member_q[p];
-      shed_d[p]   = 1'b0;
-      add_d[p]    = 1'b0;
-      unique case (member_q[p])
-        MEMBER_KEPT: begin
-          if (shed_pick[p]) begin
-            member_d[p] = MEMBER_DRAIN;
-          end
-        end
-        MEMBER_DRAIN: begin
-          if (restore_all || boost_i) begin
-            member_d[p] = MEMBER_KEPT;
-          end else if (!busy_i[p] && !start_i[p]) begin
-            member_d[p] = MEMBER_SHED;
-            shed_d[p]   = 1'b1;
-          end
-        end
-        MEMBER_SHED: begin
-          if (restore_all || boost_i || add_pick[p]) begin
-            member_d[p] = MEMBER_ADDING;
-            add_d[p]    = 1'b1;
-          end
-        end
-        MEMBER_ADDING: begin
-          if (ready_i[p]) begin
-            member_d[p] = MEMBER_KEPT;
-          end
-        end
-      endcase
+    if (restore_all || boost_i) begin
+      shed_mark_d = '0;
+    end else begin
+      shed_mark_d = (shed_mark_q | shed_pick) & ~add_pick;
     end
   end
 
-  // Register membership, strobes and dwell
+  // Register the marks and the dwell
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < NumPhases; p++) begin
-        member_q[p] <= MEMBER_KEPT;
-      end
-      shed_q  <= '0;
-      add_q   <= '0;
-      dwell_q <= '0;
+      shed_mark_q <= '0;
+      dwell_q     <= '0;
     end else begin
-      member_q <= member_d;
-      shed_q   <= shed_d;
-      add_q    <= add_d;
+      shed_mark_q <= shed_mark_d;
       if (dwell_en) begin
         dwell_q <= dwell_d;
       end
     end
   end
 
-  // Report the next cycle's membership
-  always_comb begin
-    for (int p = 0; p < NumPhases; p++) begin
-      member_o[p]   = (member_d[p] == MEMBER_KEPT) || (member_d[p] == MEMBER_DRAIN);
-      rotation_o[p] = member_d[p] == MEMBER_KEPT;
-    end
-  end
-
-  assign shed_o = shed_q;
-  assign add_o  = add_q;
+  assign shed_mark_o = shed_mark_q;
 
 endmodule
