@@ -12,5 +12,7 @@ bind mrt_phase_seq mrt_seq_chk #(
     .timing_safe_i(timing_safe_o),
     .seq_out_i    (seq_out_o),
     .ps_en_i      (ps_en_o),
-    .pickable_i   (pickable)
+    .pickable_i   (pickable),
+    .wanted_i     (wanted),
+    .cal_ready_i  (cal_ready_i)
 );

@@ -16,7 +16,9 @@ module mrt_seq_chk
     input logic                        timing_safe_i,
     input seq_out_t                    seq_out_i,
     input logic        [NumPhases-1:0] ps_en_i,
-    input logic        [NumPhases-1:0] pickable_i
+    input logic        [NumPhases-1:0] pickable_i,
+    input logic        [NumPhases-1:0] wanted_i,
+    input cal_ready_t                  cal_ready_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -78,14 +80,22 @@ module mrt_seq_chk
   assign off_required = SinceW'((min_off_q2 > OffFloor) ? min_off_q2 : OffFloor);
 
   // Keep last cycle's view
-  logic                 request_past;
-  logic                 pending_past;
-  logic                 boost_past;
-  logic                 running_past;
-  logic                 stages_past;
-  logic [NumPhases-1:0] pickable_past;
-  logic [NumPhases-1:0] phase_en_past;
-  logic [NumPhases-1:0] idle_active_past;
+  logic                     request_past;
+  logic                     pending_past;
+  logic                     boost_past;
+  logic                     running_past;
+  logic                     stages_past;
+  logic     [NumPhases-1:0] pickable_past;
+  logic     [NumPhases-1:0] phase_en_past;
+  logic     [NumPhases-1:0] idle_active_past;
+  logic     [NumPhases-1:0] wanted_past;
+  logic     [NumPhases-1:0] busy_past;
+  logic     [NumPhases-1:0] start_past;
+  logic     [NumPhases-1:0] done_past;
+  logic     [NumPhases-1:0] ps_en_past;
+  logic     [NumPhases-1:0] fine_past;
+  logic     [NumPhases-1:0] ready_past;
+  takeout_e [NumPhases-1:0] takeout_past;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,6 +107,16 @@ module mrt_seq_chk
       pickable_past    <= '0;
       phase_en_past    <= '0;
       idle_active_past <= '0;
+      wanted_past      <= '0;
+      busy_past        <= '0;
+      start_past       <= '0;
+      done_past        <= '0;
+      ps_en_past       <= '0;
+      fine_past        <= '0;
+      ready_past       <= '0;
+      for (int p = 0; p < NumPhases; p++) begin
+        takeout_past[p] <= TAKEOUT_IN;
+      end
     end else begin
       request_past     <= request;
       pending_past     <= seq_out_i.pending;
@@ -106,6 +126,14 @@ module mrt_seq_chk
       pickable_past    <= pickable_i;
       phase_en_past    <= timing_cfg_i.phase_en;
       idle_active_past <= seq_out_i.active & ~ontime_out_i.busy & ~seq_out_i.start;
+      wanted_past      <= wanted_i;
+      busy_past        <= ontime_out_i.busy;
+      start_past       <= seq_out_i.start;
+      done_past        <= ontime_out_i.done;
+      ps_en_past       <= ps_en_i;
+      fine_past        <= fault_ctrl_i.fine_mode;
+      ready_past       <= cal_ready_i.ready;
+      takeout_past     <= seq_out_i.takeout;
     end
   end
 
@@ -163,11 +191,11 @@ module mrt_seq_chk
       (timing_safe_i && rail_on) |-> (!request && !starting))
   else $error("timing safe point with a request or a start");
 
-  // Keep a phase active only while enabled and the rail runs
-  a_active_enabled :
+  // Keep every phase inactive while the rail is not running
+  a_active_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-      (running_past || (seq_out_i.active == '0)) && ((seq_out_i.active & ~phase_en_past) == '0))
-  else $error("phase active while disabled or while the rail is not running");
+      (seq_out_i.active != '0) |-> running_past)
+  else $error("phase active while the rail is not running");
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_phase
     // Start only an active, idle phase not started the cycle before
@@ -184,21 +212,77 @@ module mrt_seq_chk
 
     // Stage enable follows the active flag
     a_ps_en_active :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) ps_en_i[p] |-> seq_out_i.active[p])
-    else $error("stage %0d enabled while its phase is inactive", p);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) ps_en_i[p] == seq_out_i.active[p])
+    else $error("stage %0d enable differs from its active flag", p);
+
+    // Enable the stage of every phase in rotation while the rail runs
+    a_rotation_enabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        (running_past && ((seq_out_i.takeout[p] == TAKEOUT_IN) ||
+                          (seq_out_i.takeout[p] == TAKEOUT_DRAIN))) |-> ps_en_i[p])
+    else $error("phase %0d in rotation with its stage disabled", p);
+
+    // Disable the stage of every phase out of rotation
+    a_out_disabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        ((seq_out_i.takeout[p] == TAKEOUT_OUT) || (seq_out_i.takeout[p] == TAKEOUT_RECAL)) |->
+        !ps_en_i[p])
+    else $error("phase %0d out of rotation with its stage enabled", p);
+
+    // Start only a phase in rotation that was not being taken out
+    a_start_in_rotation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        seq_out_i.start[p] |-> ((takeout_past[p] == TAKEOUT_IN) && wanted_past[p]))
+    else $error("start on phase %0d, which is not in rotation", p);
+
+    // Never drop a stage enable under a pulse while the rail runs
+    a_stage_held_while_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        (ps_en_past[p] && !ps_en_i[p] && running_past) |->
+        (!busy_past[p] && !start_past[p] && !ontime_out_i.busy[p]))
+    else $error("stage %0d disabled under a pulse", p);
+
+    // Request a recalibration only at the pulse-done of a draining phase or
+    // when an idle phase is taken out
+    a_recal_origin :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        seq_out_i.recal[p] |-> (running_past && !wanted_past[p] &&
+                                (seq_out_i.takeout[p] == TAKEOUT_RECAL) &&
+                                (((takeout_past[p] == TAKEOUT_DRAIN) && done_past[p]) ||
+                                 ((takeout_past[p] == TAKEOUT_IN) && !busy_past[p] &&
+                                  !start_past[p]))))
+    else $error("recalibration request on phase %0d outside its two origins", p);
+
+    // Cancel a drain without a strobe when the phase is wanted again
+    a_drain_cancel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        ((takeout_past[p] == TAKEOUT_DRAIN) && wanted_past[p]) |->
+        ((seq_out_i.takeout[p] == TAKEOUT_IN) && !seq_out_i.recal[p] && !seq_out_i.shed[p] &&
+         !seq_out_i.add[p]))
+    else $error("phase %0d wanted while draining but not kept in rotation", p);
+
+    // Return a fine-mode phase only with its line ready
+    a_return_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        ((seq_out_i.takeout[p] == TAKEOUT_IN) &&
+         ((takeout_past[p] == TAKEOUT_OUT) || (takeout_past[p] == TAKEOUT_RECAL))) |->
+        (wanted_past[p] && (!fine_past[p] || ready_past[p])))
+    else $error("phase %0d returned in fine mode without a ready line", p);
+
+    // Strobe add only for a wanted phase out of rotation
+    a_add_origin :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        seq_out_i.add[p] |-> (wanted_past[p] && ((takeout_past[p] == TAKEOUT_OUT) ||
+                                                 (takeout_past[p] == TAKEOUT_RECAL))))
+    else $error("add strobe on phase %0d outside a return", p);
   end
 
-  // Keep every enabled phase active without shedding
+  // Follow PHASE_EN alone without shedding
   if (!ENABLE_SHEDDING) begin : g_no_shed
-    a_no_shed_events :
+    a_wanted_enabled :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-        (seq_out_i.shed == '0) && (seq_out_i.add == '0))
-    else $error("add or shed event in a build without shedding");
-
-    a_enabled_active :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-        running_past |-> (seq_out_i.active == phase_en_past))
-    else $error("an enabled phase is not active while the rail runs");
+        wanted_i == timing_cfg_i.phase_en)
+    else $error("a phase marked for shedding in a build without shedding");
   end
 
 endmodule
