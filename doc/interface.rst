@@ -377,7 +377,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RW
      - MASK (7:0)
      - 0xFF
-     - timing
+     - timing, can change while the rail runs
    * - 0x06C
      - INS_OFFSET_LO
      - RW
@@ -535,7 +535,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RO
      - ACTIVE (7:0), FINE (15:8), READY (23:16), CALIBRATING (31:24)
      - 0
-     -
+     - ACTIVE is IN or DRAIN
    * - 0x1C0 + 4n
      - TEL_PHASE[n]
      - RO
@@ -736,12 +736,15 @@ sequencing masks it.
 Phase sequencer
 ---------------
 
-A phase is *enabled* when its PHASE_EN bit is set. While the rail is running,
-an enabled phase is *active* unless it has been shed. A phase is *pickable*
-in cycle n when:
+Each phase has a take-out state that decides whether it gets starts and
+whether its power stage is enabled. A phase in IN or DRAIN is *in rotation*
+and is shown as active (``PHASE_STATE.ACTIVE``). A phase is *wanted* in cycle
+t when its live PHASE_EN bit is set and shedding has not marked it (see Add
+and shed). A phase is *pickable* in cycle n when:
 
-* it was active and not over its current limit in cycle n-1, and the stages
-  were enabled in cycle n-1;
+* its take-out state is IN and it is wanted in cycle n;
+* the rail was running and the phase was not over its current limit in cycle
+  n-1;
 * it has no pulse in progress and was not picked in cycle n-1;
 * a pulse started at edge n+2 would start no earlier than
   max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
@@ -760,27 +763,162 @@ In normal operation the next phase is always pickable, so the rotation is
 strict. A phase that is over its current limit is skipped and the request
 passes to the next pickable phase, so no trigger is lost.
 
-``ps_en_o[p]`` is registered at edge t+1 high when the stages are enabled and
-phase p is active in cycle t. A PHASE_EN change applies at the timing group's safe point. A phase
-disabled there loses its stage enable at once, even with a pulse in progress,
-so you should change PHASE_EN only with the rail off.
+``ps_en_o[p]`` is registered at edge t+1 high when the rail is running in cycle t and the
+phase's take-out state from edge t+1 is IN or DRAIN. While the rail is not
+running (OFF, CALIBRATE, FAULT_OFF, HICCUP_WAIT, LATCHED, or SOFTSTART with the
+stages still disabled) every ``ps_en_o`` is low.
+
+Take-out states
+~~~~~~~~~~~~~~~
+
+You can change PHASE_EN at any time. A cleared bit takes its phase out of
+rotation and a set bit brings it back, through the same states that shedding
+uses. A phase that is taken out gets no start after the take-out, keeps its
+stage enabled until the pulse-done of a pulse still in progress, and is then
+recalibrated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - State
+     - ``ps_en_o``
+     - Meaning
+   * - IN (0)
+     - high
+     - In rotation and pickable
+   * - DRAIN (1)
+     - high
+     - Taken out with a pulse in progress, not pickable, waiting for its
+       pulse-done
+   * - OUT (2)
+     - low
+     - Out of rotation
+   * - RECAL (3)
+     - low
+     - Out of rotation, its recalibration requested and not yet ended
+
+Every phase is in IN after reset. The state changes at edge t+1 by the first
+row below, in this order, whose condition holds in cycle t. *Busy* is the
+on-time generator's busy flag of the phase and *start* its start strobe, both
+in cycle t. The strobes in the last column are registered at edge t+1 and last
+one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 10 30
+
+   * - From
+     - Condition in cycle t
+     - To
+     - Strobes
+   * - IN
+     - not wanted, rail not running
+     - OUT
+     -
+   * - IN
+     - not wanted, busy or start
+     - DRAIN
+     -
+   * - IN
+     - not wanted
+     - RECAL
+     - ``shed``, ``recal``
+   * - DRAIN
+     - wanted
+     - IN
+     -
+   * - DRAIN
+     - rail not running
+     - OUT
+     -
+   * - DRAIN
+     - pulse-done strobe of the phase
+     - RECAL
+     - ``shed``, ``recal``
+   * - RECAL, OUT
+     - wanted, and the phase is in coarse-only mode or its line is ready
+     - IN
+     - ``add``, unless returning
+   * - RECAL, OUT
+     - wanted, in fine mode, line not ready
+     - unchanged, but RECAL can still move to OUT by the next row
+     - ``add``, unless returning; the phase is returning from edge t+1
+   * - RECAL
+     - ``calibrating`` low, and high in an earlier cycle of this stay in RECAL
+     - OUT
+     -
+
+Returns do not depend on the rail running. A phase is *returning* from the first cycle in which it is wanted in RECAL or
+OUT while its return waits for its line, until it enters IN or is no longer
+wanted. A return that is given up this way strobes nothing, and a later return
+strobes ``add`` again. *Ready* and *calibrating* are the calibration engine's
+per-line flags and *fine mode* the fault manager's, all in cycle t. The
+calibration engine starts an attempt on ``recal``, so ``calibrating`` can rise
+a few cycles after the phase enters RECAL, and RECAL is left only once it has
+risen and fallen. A phase whose line never starts an attempt stays in RECAL,
+which differs from OUT only in what is shown, and returns from it in the same
+way.
+
+``shed`` and ``recal`` strobe together, in the cycle after the phase leaves
+rotation, and only from DRAIN at the phase's pulse-done or from IN when it is
+taken out with no pulse in progress. A phase taken out while the rail is not
+running goes to OUT with no strobe and is not recalibrated.
+
+As an example, with a 300 kHz pulse started at edge S, a PHASE_EN clear that
+reaches the live copy ten cycles later and a set twenty cycles after that, the
+phase is in DRAIN for those twenty cycles, is back in IN at the edge after the
+live bit is set, and keeps its stage enable throughout. Its next start comes in
+its normal turn, and no ``shed``, ``recal`` or ``add`` strobe is given. Had the
+set come after the pulse-done, the phase would have been in RECAL from the edge
+after the pulse-done, with its stage disabled at that edge, and would return
+as in the table.
+
+Requests that meet on one phase are resolved as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - PHASE_EN bit cleared and shedding adds the phase
+     - The phase is not wanted, so it goes out or stays out. The add clears
+       its shed mark.
+   * - PHASE_EN bit set and the phase marked by shedding
+     - The phase is not wanted and stays out until shedding adds it.
+   * - Take-out and a pick of the same phase
+     - The phase is not picked. A start strobe already registered, at edge t
+       or earlier, is drained.
+   * - Set bit or add, and the pulse-done of a draining phase
+     - The phase returns to IN with no strobe and no recalibration.
+   * - Return and the end of recalibration
+     - A return that can enter IN does so. Otherwise the phase moves to OUT
+       and keeps returning.
+
+A PHASE_EN bit cannot be cleared and set in one cycle, because each commit
+changes the live copy once. Shedding decides one add or shed at a time and
+never while boost is high, so a shed and an add never meet.
 
 Add and shed
 ~~~~~~~~~~~~
 
-Shedding runs when SHED_DWELL.EN is 1 and ``ENABLE_SHEDDING`` is set. With n
-active phases and the filtered total current I (signed, 0.1 A), one phase is
-shed when I < SHED_THRESHOLD x (n - 1) has held for DWELL_US microsecond
-ticks, n is above MIN_PHASES and boost is low, and one phase is added when
-I > ADD_THRESHOLD x n. One add or shed runs at a time. Clearing SHED_DWELL.EN,
-or the rail stopping, adds every shed phase back. The highest
-active index is shed first and phases come back in the reverse order. Under
-boost every shed phase is added at once. A phase chosen for shedding is not
-picked again. It stops being active after its last pulse-done, its stage is
-disabled, and it is recalibrated. That last pulse is complete and keeps its
-verdict, because only a pulse whose stages are disabled before its pulse-done
-counts as cut. An
-added phase becomes active only when its line reports ready.
+Shedding runs when SHED_DWELL.EN is 1 and ``ENABLE_SHEDDING`` is set. It takes
+phases out and back by setting and clearing a shed mark per phase, which acts
+through the take-out states. With n phases in rotation and the filtered total
+current I (signed, 0.1 A), one phase is shed when I < SHED_THRESHOLD x (n - 1)
+has held for DWELL_US microsecond ticks, n is above MIN_PHASES and boost is
+low, and one phase is added when I > ADD_THRESHOLD x n. A shed marks the
+highest-index phase in IN, and an add clears the mark of the lowest-index
+marked phase whose PHASE_EN bit is set. The mark changes at the edge after the
+decision. A decision is taken only in a cycle in which every phase has
+settled, that is, it is in IN and wanted, or it is in RECAL or OUT, not wanted
+and not returning, so one add or shed runs at a time. Boost, a cleared
+SHED_DWELL.EN or the rail not running clears every mark at the next edge, so
+every shed phase whose PHASE_EN bit is set returns.
+
+Without ``ENABLE_SHEDDING`` no phase is ever marked, and a phase is wanted
+exactly when its PHASE_EN bit is set. PHASE_EN takes phases out and back
+through the same states as in the full build.
 
 On-time generator
 -----------------
