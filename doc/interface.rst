@@ -763,26 +763,27 @@ In normal operation the next phase is always pickable, so the rotation is
 strict. A phase that is over its current limit is skipped and the request
 passes to the next pickable phase, so no trigger is lost.
 
-``ps_en_o[p]`` is registered at edge t+1 high when the rail is running in cycle t and the
-phase's take-out state from edge t+1 is IN or DRAIN. While the rail is not
+``ps_en_o[p]`` is registered at edge t+1 high when the rail is running in
+cycle t and the phase's take-out state from edge t+1 is IN or DRAIN. While the rail is not
 running (OFF, CALIBRATE, FAULT_OFF, HICCUP_WAIT, LATCHED, or SOFTSTART with the
 stages still disabled) every ``ps_en_o`` is low.
 
 Take-out states
 ~~~~~~~~~~~~~~~
 
-You can change PHASE_EN at any time. A cleared bit takes its phase out of
-rotation and a set bit brings it back, through the same states that shedding
-uses. A phase that is taken out gets no start after the take-out, keeps its
+You can change PHASE_EN at any time. The live copy changes when the timing
+group is applied (see Shadow registers and commit). A cleared bit takes its
+phase out of rotation and a set bit brings it back, through the same states
+that shedding uses. A phase that is taken out gets no start after the take-out, keeps its
 stage enabled until the pulse-done of a pulse still in progress, and is then
 recalibrated.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 76
+   :widths: 14 16 70
 
    * - State
-     - ``ps_en_o``
+     - ``ps_en_o`` while the rail runs
      - Meaning
    * - IN (0)
      - high
@@ -801,12 +802,13 @@ recalibrated.
 Every phase is in IN after reset. The state changes at edge t+1 by the first
 row below, in this order, whose condition holds in cycle t. *Busy* is the
 on-time generator's busy flag of the phase and *start* its start strobe, both
-in cycle t. The strobes in the last column are registered at edge t+1 and last
-one cycle.
+in cycle t. *Fine mode* is the fault manager's flag, and *ready* and
+*calibrating* are the calibration engine's flags for the phase's line, all in
+cycle t. A state with no matching row is kept.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 50 10 30
+   :widths: 12 58 10 20
 
    * - From
      - Condition in cycle t
@@ -837,33 +839,35 @@ one cycle.
      - RECAL
      - ``shed``, ``recal``
    * - RECAL, OUT
-     - wanted, and the phase is in coarse-only mode or its line is ready
+     - wanted, and not in fine mode or the line ready
      - IN
-     - ``add``, unless returning
-   * - RECAL, OUT
-     - wanted, in fine mode, line not ready
-     - unchanged, but RECAL can still move to OUT by the next row
-     - ``add``, unless returning; the phase is returning from edge t+1
+     -
    * - RECAL
-     - ``calibrating`` low, and high in an earlier cycle of this stay in RECAL
+     - calibrating low, and high in an earlier cycle of this stay in RECAL
      - OUT
      -
 
-Returns do not depend on the rail running. A phase is *returning* from the first cycle in which it is wanted in RECAL or
-OUT while its return waits for its line, until it enters IN or is no longer
-wanted. A return that is given up this way strobes nothing, and a later return
-strobes ``add`` again. *Ready* and *calibrating* are the calibration engine's
-per-line flags and *fine mode* the fault manager's, all in cycle t. The
-calibration engine starts an attempt on ``recal``, so ``calibrating`` can rise
+Strobes are registered at edge t+1 and last one cycle. ``shed`` and
+``recal`` always strobe together, so a phase is recalibrated only when it
+leaves rotation from DRAIN at its pulse-done or from IN with no pulse in
+progress. A phase taken out while the rail is not running goes to OUT with no
+strobe and is not recalibrated.
+
+A return starts in the first cycle in which a phase in RECAL or OUT is wanted,
+whether or not the rail is running, and ``add`` strobes at the following edge.
+A phase in fine mode whose line is not ready stays in RECAL or OUT and is
+*returning* from edge t+1 whenever it is wanted in cycle t without entering IN.
+While it is returning, no further ``add`` is given. It enters IN at the edge
+after the first cycle in which it is wanted and its line is ready (or it has
+left fine mode), and a return given up because the phase is no longer wanted
+ends with no strobe, so a later return strobes ``add`` again. A returning
+phase in RECAL can still move to OUT by the last row.
+
+The calibration engine starts an attempt on ``recal``, so calibrating can rise
 a few cycles after the phase enters RECAL, and RECAL is left only once it has
 risen and fallen. A phase whose line never starts an attempt stays in RECAL,
 which differs from OUT only in what is shown, and returns from it in the same
 way.
-
-``shed`` and ``recal`` strobe together, in the cycle after the phase leaves
-rotation, and only from DRAIN at the phase's pulse-done or from IN when it is
-taken out with no pulse in progress. A phase taken out while the rail is not
-running goes to OUT with no strobe and is not recalibrated.
 
 As an example, with a 300 kHz pulse started at edge S, a PHASE_EN clear that
 reaches the live copy ten cycles later and a set twenty cycles after that, the
@@ -881,9 +885,9 @@ Requests that meet on one phase are resolved as follows:
 
    * - Requests in one cycle
      - Outcome
-   * - PHASE_EN bit cleared and shedding adds the phase
-     - The phase is not wanted, so it goes out or stays out. The add clears
-       its shed mark.
+   * - PHASE_EN bit cleared and an add by shedding
+     - An add never picks a phase whose bit is clear, so that phase stays out
+       and keeps its mark, and the add goes to the next marked phase.
    * - PHASE_EN bit set and the phase marked by shedding
      - The phase is not wanted and stays out until shedding adds it.
    * - Take-out and a pick of the same phase
