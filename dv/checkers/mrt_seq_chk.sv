@@ -86,7 +86,6 @@ module mrt_seq_chk
   logic                     running_past;
   logic                     stages_past;
   logic     [NumPhases-1:0] pickable_past;
-  logic     [NumPhases-1:0] phase_en_past;
   logic     [NumPhases-1:0] idle_active_past;
   logic     [NumPhases-1:0] wanted_past;
   logic     [NumPhases-1:0] busy_past;
@@ -105,7 +104,6 @@ module mrt_seq_chk
       running_past     <= 1'b0;
       stages_past      <= 1'b0;
       pickable_past    <= '0;
-      phase_en_past    <= '0;
       idle_active_past <= '0;
       wanted_past      <= '0;
       busy_past        <= '0;
@@ -124,7 +122,6 @@ module mrt_seq_chk
       running_past     <= rail_running;
       stages_past      <= fault_ctrl_i.stages_enable;
       pickable_past    <= pickable_i;
-      phase_en_past    <= timing_cfg_i.phase_en;
       idle_active_past <= seq_out_i.active & ~ontime_out_i.busy & ~seq_out_i.start;
       wanted_past      <= wanted_i;
       busy_past        <= ontime_out_i.busy;

@@ -107,7 +107,7 @@ module mrt_phase_seq
   phase_mask_t                               active_next;
   phase_mask_t                               settled;
   takeout_e     [NumPhases-1:0]              takeout;
-  phase_mask_t                               in_rotation;
+  phase_mask_t                               takeout_in;
   phase_mask_t                               shed_event;
   phase_mask_t                               add_event;
   phase_mask_t                               recal_event;
@@ -136,7 +136,7 @@ module mrt_phase_seq
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
-      in_rotation[p] = takeout[p] == TAKEOUT_IN;
+      takeout_in[p] = takeout[p] == TAKEOUT_IN;
     end
   end
 
@@ -154,7 +154,7 @@ module mrt_phase_seq
         .boost_i         (vloop_seq_i.boost),
         .running_i       (rail_running),
         .phase_en_i      (timing_cfg_i.phase_en),
-        .in_rotation_i   (in_rotation),
+        .takeout_in_i    (takeout_in),
         .settled_i       (settled),
         .active_count_i  (active_count_q),
         .total_i         (isense_out_i.total_filtered),
@@ -173,7 +173,7 @@ module mrt_phase_seq
         limit_cfg_i.min_phases,
         ref_out_i.us_tick,
         isense_out_i.total_filtered,
-        in_rotation,
+        takeout_in,
         settled
     };
   end

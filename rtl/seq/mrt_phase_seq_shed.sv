@@ -14,7 +14,7 @@ module mrt_phase_seq_shed
     input  logic                 boost_i,
     input  logic                 running_i,
     input  logic [NumPhases-1:0] phase_en_i,
-    input  logic [NumPhases-1:0] in_rotation_i,
+    input  logic [NumPhases-1:0] takeout_in_i,
     input  logic [NumPhases-1:0] settled_i,
     input  logic [  PhaseIdxW:0] active_count_i,
     input  logic [     TotW-1:0] total_i,
@@ -122,7 +122,7 @@ module mrt_phase_seq_shed
 
   phase_mask_t shed_pick;
   phase_mask_t add_pick;
-  assign shed_pick = shed_go ? highest_one(in_rotation_i & ~shed_mark_q) : '0;
+  assign shed_pick = shed_go ? highest_one(takeout_in_i & ~shed_mark_q) : '0;
   assign add_pick  = add_go ? lowest_one(shed_mark_q & phase_en_i) : '0;
 
   // Count the dwell in microsecond ticks
