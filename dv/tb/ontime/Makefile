@@ -27,10 +27,13 @@ CPP_SOURCES := $(TB_DIR)/tb_ontime.cpp $(TB_DIR)/ontime_bench.cpp $(TB_DIR)/onti
   $(TB_DIR)/ontime_cases.cpp $(MODEL_DIR)/mrt_ton.cpp
 CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/mrt_ton.h $(MODEL_DIR)/mrt_check.h
 
-# Bound checker, when its files exist
+# Bound checkers, when their files exist
 CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_chk.sv)
 CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_bind.svh)
 CHECKER_FLAGS := $(if $(and $(CHECKER),$(CHECKER_BIND)),+define+MRT_ONTIME_BIND +incdir+$(CHECKER_DIR) $(CHECKER),)
+FORMAL_CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_formal_chk.sv)
+FORMAL_CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_formal_bind.svh)
+FORMAL_CHECKER_FILES := $(if $(and $(FORMAL_CHECKER),$(FORMAL_CHECKER_BIND)),$(FORMAL_CHECKER) $(FORMAL_CHECKER_BIND),)
 
 COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
 
@@ -47,11 +50,11 @@ check-sources:
 	  { echo "tb_ontime: $(MRT_RTL_ROOT)/ontime/mrt_ontime.sv does not exist yet"; exit 1; }
 
 $(BINARY): $(RTL_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) $(CPP_HEADERS) $(CHECKER) $(CHECKER_BIND) \
-    $(TB_DIR)/Makefile | check-sources
+    $(FORMAL_CHECKER_FILES) $(TB_DIR)/Makefile | check-sources
 	@mkdir -p $(BUILD_DIR)
 	@echo "tb_ontime: verilating into $(BUILD_DIR)"
 	@$(VERILATOR) $(VERILATOR_FLAGS) $(CURDIR)/lint/verilator.vlt \
 	  -F $(MRT_RTL_ROOT)/mrt_base.f $(wildcard $(MRT_RTL_ROOT)/ontime/*.sv) $(CHECKER_FLAGS) \
-	  $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
+	  $(FORMAL_CHECKER_FILES) $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD_DIR)/build.log; echo "tb_ontime: build FAILED"; exit 1; }
 	@echo "tb_ontime: built $(BINARY)"
