@@ -111,3 +111,35 @@ pnr: synth
 	  || { tail -n 40 run.log; echo "pnr: equivalence FAILED (see $(EQUIV_DIR))"; exit 1; }
 	@tail -n 5 $(EQUIV_DIR)/run.log
 	@echo "pnr: routed netlist proved equal to the RTL"
+
+# Bound checkers in Poppy: the on-time unit tests and one top-level fault test,
+# each built through Poppy's Verilator interface into a folder of its own
+POPPY ?= poppy
+SIMCHECK_DIR := $(MRT_BUILD_ROOT)/simcheck
+SIMCHECK_TOP_TEST := top_fault_stop_600k
+
+# Build mrt_sim without waveforms, because Poppy's trace class lacks the time
+# unit calls that the harness makes when tracing is on
+SIMCHECK_SIM_FLAGS := TRACE=0
+
+.PHONY: simcheck
+simcheck:
+	@$(call need_tool,$(POPPY),simcheck)
+	@mkdir -p $(SIMCHECK_DIR)
+	@echo "simcheck: $$($(POPPY) --version 2>&1 | head -n 1)"
+	@echo "simcheck: on-time unit tests in Poppy"
+	@MRT_BUILD_ROOT=$(SIMCHECK_DIR) VERILATOR="$(POPPY) verilate" \
+	  $(RUN_TESTS) --log-dir $(SIMCHECK_DIR)/tests dv/tb/ontime/tests.txt
+	@echo "simcheck: building mrt_sim in Poppy"
+	@MRT_BUILD_ROOT=$(SIMCHECK_DIR) $(MAKE) --no-print-directory -s -f dv/sim/sim.mk \
+	  VERILATOR="$(POPPY) verilate" $(SIMCHECK_SIM_FLAGS) JOBS=$(JOBS) > $(SIMCHECK_DIR)/sim-build.log 2>&1 \
+	  || { tail -n 40 $(SIMCHECK_DIR)/sim-build.log; echo "simcheck: mrt_sim build FAILED"; exit 1; }
+	@echo "simcheck: $(SIMCHECK_TOP_TEST) in Poppy"
+	@command=$$(awk -F '\t' -v name=$(SIMCHECK_TOP_TEST) \
+	  '$$1 == name { sub(/^timeout=[0-9]+ +/, "", $$2); print $$2 }' dv/tests/tests.txt); \
+	[ -n "$$command" ] || { echo "simcheck: $(SIMCHECK_TOP_TEST) is not in dv/tests/tests.txt"; exit 1; }; \
+	log=$(SIMCHECK_DIR)/$(SIMCHECK_TOP_TEST).log; \
+	MRT_BUILD_ROOT=$(SIMCHECK_DIR) bash -c "$$command" > $$log 2>&1 && grep -qx 'TEST PASSED' $$log \
+	  || { tail -n 40 $$log; echo "simcheck: $(SIMCHECK_TOP_TEST) FAILED"; exit 1; }
+	@echo "simcheck: $(SIMCHECK_TOP_TEST) passed"
+	@echo "simcheck: every test passed with its bound checkers"
