@@ -19,8 +19,9 @@ module mrt_fault_log_props
 
   localparam int unsigned StampW = 8;
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
-  localparam logic [TimestampW-1:0] AgeLast = TimestampW'((1 << StampW) - 1);
+  localparam logic [TimestampW-1:0] AgeLast = {{(TimestampW - StampW) {1'b0}}, {StampW{1'b1}}};
   localparam logic [LogLevelW-1:0] LevelFull = LogLevelW'(LogDepth);
+  localparam int unsigned PlaceW = $clog2(LogDepth);
 
   logic                        init_q = 1'b1;
 
@@ -47,6 +48,7 @@ module mrt_fault_log_props
   log_entry_t [  LogDepth-1:0] model_queue_d;
   logic       [ LogLevelW-1:0] model_level_q;
   logic       [ LogLevelW-1:0] model_level_d;
+  logic       [    PlaceW-1:0] model_tail;
   logic                        model_pop;
   logic                        model_push;
   logic                        model_full_drop;
@@ -165,6 +167,7 @@ module mrt_fault_log_props
   assign model_push = model_drain_valid_q && ((model_level_q != LevelFull) || model_pop);
   assign model_full_drop = model_drain_valid_q && !model_push;
   assign model_level_d = model_level_q + LogLevelW'(model_push) - LogLevelW'(model_pop);
+  assign model_tail = PlaceW'(model_level_q - LogLevelW'(model_pop));
 
   always_comb begin
     model_queue_d = model_queue_q;
@@ -174,7 +177,7 @@ module mrt_fault_log_props
       end
     end
     if (model_push) begin
-      model_queue_d[model_level_q-LogLevelW'(model_pop)] = model_drain_q;
+      model_queue_d[model_tail] = model_drain_q;
     end
   end
 

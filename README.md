@@ -85,7 +85,8 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 | `make lint` | Verilator `-Wall` and slang on the four builds |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests |
-| `make formal` | proofs of the SAR and the trim hand-off |
+| `make formal` | proofs of the SAR, the trim hand-off, the cause log and the pulse bound |
+| `make simcheck` | the on-time unit tests and `top_fault_stop_600k` with every bound checker, in the team's simulator (see `tools/`) |
 | `make coverage` | tests with line and branch coverage |
 | `make mutants` | the mutant table |
 | `make synth` | synthesis of the full design at 400 MHz |
@@ -115,7 +116,7 @@ with it. The targets are the requirements' figures.
 | Rail deviation through each recovery at 60 A | 4.8 mV worst | 20 mV | `make test` (`top_fault_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| SAR and trim hand-off proofs | every property proved, unbounded | | `make formal` |
+| SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
 | Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,605 cells, 6,711 um2; worst core slack -110 ps before layout, +41 ps in the synthesis tool's layout estimate; ring clocks +1,734 ps | no negative slack | `make synth` |
