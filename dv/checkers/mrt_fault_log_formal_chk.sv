@@ -183,6 +183,52 @@ module mrt_fault_log_formal_chk
     end
   end
 
+  // Time each slot's raises and waits, to bound the wait while every slot is
+  // raised at most once in any NumSlots cycles
+  localparam int unsigned GapW = $clog2(NumSlots + 1) + 1;
+  localparam logic [GapW-1:0] RaiseGap = GapW'(NumSlots);
+
+  logic [NumSlots-1:0][GapW-1:0] latency_since_q;
+  logic [NumSlots-1:0][GapW-1:0] latency_wait_q;
+  logic                          latency_gap_kept_q;
+  logic                          latency_gap_broken;
+  logic                          latency_over;
+
+  always_comb begin
+    latency_gap_broken = 1'b0;
+    latency_over = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (raise_i[s] && (latency_since_q[s] < RaiseGap)) begin
+        latency_gap_broken = 1'b1;
+      end
+      if (latency_wait_q[s] >= RaiseGap) begin
+        latency_over = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_since_q    <= '1;
+      latency_wait_q     <= '0;
+      latency_gap_kept_q <= 1'b1;
+    end else begin
+      latency_gap_kept_q <= latency_gap_kept_q && !latency_gap_broken;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (raise_i[s]) begin
+          latency_since_q[s] <= GapW'(1);
+        end else if (latency_since_q[s] != '1) begin
+          latency_since_q[s] <= latency_since_q[s] + 1'b1;
+        end
+        if (!model_wait_q[s] || model_grant[s]) begin
+          latency_wait_q[s] <= '0;
+        end else if (latency_wait_q[s] != '1) begin
+          latency_wait_q[s] <= latency_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
   default clocking cb @(posedge clk_i);
   endclocking
 
@@ -228,6 +274,10 @@ module mrt_fault_log_formal_chk
   )) || (dropped_o == '1)))
   else $error("entry not dropped and counted at a full log");
 
+  slot_wait_bound :
+  assert property (latency_gap_kept_q |-> !latency_over)
+  else $error("a cause waited %0d cycles or more in its slot", RaiseGap);
+
   // Count what the run reached
   reach_full_drop :
   cover property (model_full_drop);
@@ -237,6 +287,9 @@ module mrt_fault_log_formal_chk
 
   reach_same_cycle :
   cover property ($countones(model_capture) > 1);
+
+  reach_gap_broken :
+  cover property (latency_gap_broken);
 
   // Check the surroundings the proof assumes
   env_wait_within_stamp :

@@ -332,4 +332,50 @@ module mrt_fault_log_props
   end
 `endif
 
+`ifdef MRT_LOG_LATENCY
+  // Raise each slot at most once in any Slots cycles, and bound the wait of
+  // every waiting slot of the unit
+  localparam int unsigned GapW = $clog2(Slots + 1) + 1;
+  localparam logic [GapW-1:0] RaiseGap = GapW'(Slots);
+
+  logic [Slots-1:0][GapW-1:0] latency_since_q;
+  logic [Slots-1:0][GapW-1:0] latency_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_since_q <= '1;
+      latency_wait_q  <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (raise_i[s]) begin
+          latency_since_q[s] <= GapW'(1);
+        end else if (latency_since_q[s] != '1) begin
+          latency_since_q[s] <= latency_since_q[s] + 1'b1;
+        end
+        if (!u_log.slot_valid_q[s] || u_log.slot_grant[s]) begin
+          latency_wait_q[s] <= '0;
+        end else if (latency_wait_q[s] != '1) begin
+          latency_wait_q[s] <= latency_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      if (raise_i[s]) begin
+        assume (latency_since_q[s] >= RaiseGap);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_latency
+    always_comb begin
+      if (rst_ni) begin
+        slot_wait_bound : assert (latency_wait_q[s] < RaiseGap);
+      end
+    end
+  end
+`endif
+
 endmodule
