@@ -122,16 +122,18 @@ SIMCHECK_TOP_TEST := top_fault_stop_600k
 # unit calls that the harness makes when tracing is on
 SIMCHECK_SIM_FLAGS := TRACE=0
 
+# The runner's unit builds get an empty MAKEFLAGS, because a build folder given
+# on this make's command line would otherwise override the one set for them
 .PHONY: simcheck
 simcheck:
 	@$(call need_tool,$(POPPY),simcheck)
 	@mkdir -p $(SIMCHECK_DIR)
 	@echo "simcheck: $$($(POPPY) --version 2>&1 | head -n 1)"
 	@echo "simcheck: on-time unit tests in Poppy"
-	@MRT_BUILD_ROOT=$(SIMCHECK_DIR) VERILATOR="$(POPPY) verilate" \
+	@MAKEFLAGS= JOBS=$(JOBS) MRT_BUILD_ROOT=$(SIMCHECK_DIR) VERILATOR="$(POPPY) verilate" \
 	  $(RUN_TESTS) --log-dir $(SIMCHECK_DIR)/tests dv/tb/ontime/tests.txt
 	@echo "simcheck: building mrt_sim in Poppy"
-	@MRT_BUILD_ROOT=$(SIMCHECK_DIR) $(MAKE) --no-print-directory -s -f dv/sim/sim.mk \
+	@$(MAKE) --no-print-directory -s -f dv/sim/sim.mk MRT_BUILD_ROOT=$(SIMCHECK_DIR) \
 	  VERILATOR="$(POPPY) verilate" $(SIMCHECK_SIM_FLAGS) JOBS=$(JOBS) > $(SIMCHECK_DIR)/sim-build.log 2>&1 \
 	  || { tail -n 40 $(SIMCHECK_DIR)/sim-build.log; echo "simcheck: mrt_sim build FAILED"; exit 1; }
 	@echo "simcheck: $(SIMCHECK_TOP_TEST) in Poppy"
