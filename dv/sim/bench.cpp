@@ -11,6 +11,9 @@ namespace {
 
 constexpr int kMaxSettleEvaluations = 4;
 constexpr uint64_t kRmisSeedSalt = 0x726D6973ULL;
+constexpr uint64_t kBoundarySeedSalt = 0x626F756E64ULL;
+constexpr int kBoundaryCodeMin = 2;
+constexpr int kBoundaryCodeMax = 61;
 
 }  // namespace
 
@@ -50,6 +53,18 @@ SamplerParams sampler_params(const SimOptions& options) {
   return params;
 }
 
+// Put each line's ideal code at a ring count drawn from the boundary range,
+// keeping one code of margin from either rail so that k + 1 can be verified
+void Bench::place_lines(const SimOptions& options) {
+  Random random(Random::mix(options.seed ^ kBoundarySeedSalt));
+  const double temp = options.temp.from;
+  for (auto& line : lines_) {
+    const int code = std::clamp(line->ideal_trim(temp), kBoundaryCodeMin, kBoundaryCodeMax);
+    line->place(code, random.uniform(options.boundary.from, options.boundary.to), temp);
+    placed_codes_.push_back(code);
+  }
+}
+
 Bench::Bench(const SimOptions& options, std::unique_ptr<Dut> dut)
     : options_(options),
       dut_(std::move(dut)),
@@ -68,6 +83,7 @@ Bench::Bench(const SimOptions& options, std::unique_ptr<Dut> dut)
   for (int index = 0; index < kNumLines; ++index) {
     lines_.emplace_back(new DelayLine(index, options.seed, line_params));
   }
+  if (options.boundary_given) place_lines(options);
   for (const auto& fault : options.faults) {
     if (fault.kind == FaultSpec::Kind::kTrimNonmono) lines_[fault.line]->set_nonmono(fault.code, kNonmonoFactor);
   }

@@ -55,6 +55,12 @@ class Bench {
   uint64_t reset_release_edge() const { return reset_release_edge_; }
   uint64_t evaluations() const { return evaluations_; }
 
+  // A line fault that starts during the run
+  void inject(const FaultSpec& fault) { drivers_[fault.line]->add_fault(fault); }
+
+  // Codes that --boundary placed on the lines, empty without it
+  const std::vector<int>& placed_codes() const { return placed_codes_; }
+
  private:
   SimOptions options_;
   std::unique_ptr<Dut> dut_;
@@ -78,7 +84,9 @@ class Bench {
   uint64_t reset_release_edge_ = 0;
   uint64_t apb_timeouts_ = 0;
   uint64_t evaluations_ = 0;
+  std::vector<int> placed_codes_;
 
+  void place_lines(const SimOptions& options);
   void half_cycle();
   void process_line_events(uint64_t limit_ps);
   void evaluate(uint64_t time_ps);

@@ -23,6 +23,12 @@ double LoadProfile::setpoint(double time_s) const {
   return std::max(to_a_, from_a_ - moved);
 }
 
+void LoadProfile::move_to(double at_s, double to_a) {
+  from_a_ = setpoint(at_s);
+  to_a_ = to_a;
+  at_s_ = at_s;
+}
+
 double LoadProfile::current(double time_s, double vout) const {
   const double set = setpoint(time_s);
   if (knee_v_ <= 0.0) return set;

@@ -19,6 +19,9 @@ class LoadProfile {
 
   double setpoint(double time_s) const;
 
+  // Start a new slewed step from wherever the setpoint is at at_s
+  void move_to(double at_s, double to_a);
+
   // An electronic load cannot hold its current near 0 V, so below the knee
   // it draws in proportion to the voltage, like a resistor
   double current(double time_s, double vout) const;
@@ -59,6 +62,7 @@ class BuckPlant {
   double switch_voltage(int phase) const;
   const PlantParams& params() const { return params_; }
   const LoadProfile& load() const { return load_; }
+  void move_load(double at_s, double to_a) { load_.move_to(at_s, to_a); }
 
  private:
   enum class Drive { kHigh, kLow, kOff };

@@ -413,6 +413,8 @@ int run_drift(const SimOptions& options) {
                              bench.temperature_at(to), count, worst);
     }
     on_time_check(session, "on-time over time", pgood, end, false);
+    retry_pass_check(session, end);
+    ramp_tracking_check(session);
     session.common_checks(pgood);
   }
   return report.finish();

@@ -42,6 +42,12 @@ void DelayLine::set_nonmono(int code, double factor) {
   build_prefix();
 }
 
+void DelayLine::place(int code, double count, double temp_c) {
+  if (code < 0 || code >= kTrimCodes || count <= 0.0) return;
+  process_factor_ *= ring_count(code, temp_c) / count;
+  build_prefix();
+}
+
 void DelayLine::build_prefix() {
   for (int code = 0; code < kTrimCodes; ++code) {
     prefix_[code][0] = 0.0;

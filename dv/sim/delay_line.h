@@ -29,6 +29,7 @@ constexpr double kGlitchPhaseDelayPs = 20e6;
 constexpr double kGlitchReplicaDelayPs = 150e6;
 constexpr int kReplicaIndex = 8;
 constexpr uint64_t kNever = UINT64_MAX;
+constexpr double kRingWindowPs = 4096.0 * 2500.0;
 
 struct DelayLineParams {
   double spread = 0.35;
@@ -50,6 +51,10 @@ class DelayLine {
 
   // Make one code short (non-monotonic trim law)
   void set_nonmono(int code, double factor);
+
+  // Scale the process factor so that a code gives a chosen ring count
+  void place(int code, double count, double temp_c);
+  double ring_count(int trim, double temp_c) const { return kRingWindowPs / (2.0 * pass_ps(trim, temp_c)); }
 
   double temp_factor(double temp_c) const { return 1.0 + tc_ * (temp_c - kReferenceTempC); }
   double tap_delay_ps(int tap, int trim, double temp_c) const;

@@ -44,6 +44,7 @@ int main(int argc, char** argv) {
     if (options.command == "fault") return mrt::sim::run_fault(options);
     if (options.command == "regs") return mrt::sim::run_regs(options);
     if (options.command == "selftest") return mrt::sim::run_selftest(options);
+    if (options.command == "corner") return mrt::sim::run_corner(options);
     if (options.command == "help") {
       std::cout << mrt::sim::usage_text();
       return 0;

@@ -138,7 +138,7 @@ void PulseMonitor::on_edge(const PortSample& sample) {
       busy_since_starts_[phase] = starts_;
     }
     if (!enabled && was_enabled) close_idle(phase, sample.time_ps);
-    if (enabled && idle_limit_ps_ > 0 && sample.time_ps - busy_since_ps_[phase] > idle_limit_ps_ &&
+    if (enabled && idle_limit_ps_ > 0 && !((idle_exempt_ >> phase) & 1u) && sample.time_ps - busy_since_ps_[phase] > idle_limit_ps_ &&
         starts_ - busy_since_starts_[phase] > rotation) {
       idle_flagged_[phase] = true;
     }

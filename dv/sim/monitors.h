@@ -66,6 +66,7 @@ class PulseMonitor {
   const std::vector<std::string>& step_misses() const { return step_misses_; }
   const std::vector<std::string>& idle_misses() const { return idle_misses_; }
   void set_idle_limit(uint64_t limit_ps) { idle_limit_ps_ = limit_ps; }
+  void set_idle_exempt(uint32_t phases) { idle_exempt_ = phases; }
   void finish_idle(uint64_t now_ps);
   uint64_t disabled_stage_edges() const { return disabled_stage_edges_; }
   uint64_t first_disabled_stage_ps() const { return first_disabled_stage_ps_; }
@@ -91,6 +92,7 @@ class PulseMonitor {
   uint64_t starts_ = 0;
   std::array<bool, kNumPhases> idle_flagged_{};
   uint32_t last_enable_ = 0;
+  uint32_t idle_exempt_ = 0;
 
   void close_idle(int phase, uint64_t now_ps);
   uint64_t handoff_count_ = 0;

@@ -76,6 +76,10 @@ Session::Session(const SimOptions& options, Report& report) : options_(options),
   });
   if (model_.observer) bench_->add_observer(model_.observer.get());
   for (const auto& setting : options.settings) user_settings_.push_back({setting.reg, setting.field, setting.value});
+  for (const auto& timed : options.timed_settings) {
+    timed_.push_back({static_cast<uint64_t>(std::llround(timed.time_s * 1e12)), timed.setting});
+  }
+  std::stable_sort(timed_.begin(), timed_.end(), [](const auto& a, const auto& b) { return a.first < b.first; });
 }
 
 Session::~Session() = default;
@@ -250,7 +254,9 @@ void Session::run_until(uint64_t time_ps, uint64_t poll_ps) {
     uint64_t next = time_ps;
     if (poll_ps > 0) next = std::min(next, std::max(next_poll_ps_, bench_->now_ps() + kClockPeriodPs));
     next = std::min(next, next_progress);
+    if (next_timed_ < timed_.size()) next = std::min(next, std::max(timed_[next_timed_].first, bench_->now_ps()));
     bench_->run_until_ps(next);
+    apply_timed_settings();
     if (bench_->now_ps() >= next_progress) {
       if (!options_.quiet) {
         report_.out() << format("  %.0f us: vout %.4f V, pgood %d, fine 0x%02x\n", ps_to_us(bench_->now_ps()),
@@ -263,6 +269,20 @@ void Session::run_until(uint64_t time_ps, uint64_t poll_ps) {
     if (poll_ps > 0 && bench_->now_ps() >= next_poll_ps_) {
       poll();
       next_poll_ps_ = bench_->now_ps() + poll_ps;
+    }
+  }
+}
+
+// Registers written at set times, each field read, changed and written back
+void Session::apply_timed_settings() {
+  while (next_timed_ < timed_.size() && timed_[next_timed_].first <= bench_->now_ps()) {
+    const FieldSetting& setting = timed_[next_timed_++].second;
+    if (!options_.quiet) {
+      report_.out() << format("  %.3f us: write %s.%s=%u\n", ps_to_us(bench_->now_ps()), setting.reg.c_str(),
+                              setting.field.c_str(), setting.value);
+    }
+    if (!modify(setting.reg, {{setting.field, setting.value}})) {
+      access_errors_.push_back("timed write of " + setting.reg + "." + setting.field + " failed");
     }
   }
 }
@@ -300,6 +320,10 @@ void Session::poll() {
     record.cause = static_cast<int>(field_of("LOG_ENTRY", "CAUSE", entry));
     record.action = static_cast<int>(field_of("LOG_ENTRY", "ACTION", entry));
     record.repeats = static_cast<int>(field_of("LOG_ENTRY", "REPEATS", entry));
+    if (record.source == kLogSourceLine && record.index <= kReplicaLog) {
+      const std::string line = "[" + std::to_string(record.index) + "]";
+      record.has_line_words = read("CAL_TABLE" + line, record.table_word) && read("CAL_COUNT" + line, record.count_word);
+    }
     log_.push_back(record);
     if (!options_.quiet) {
       report_.out() << format("  log at %.3f us (stamp %u us): %s %d %s, %s, repeats %d\n", ps_to_us(record.seen_ps),
@@ -458,6 +482,20 @@ uint32_t Session::base_ton(uint32_t reference, uint32_t tsw, uint32_t vin_avg, u
   return static_cast<uint32_t>(std::clamp<uint64_t>(rounded, uint64_t{min_on} * 16, kTonMax));
 }
 
+// The reference code of the rail points in the 50 cycles up to a time is one value
+bool Session::reference_steady(uint64_t time_ps) const {
+  const auto& points = bench_->rail().points();
+  const uint64_t from = time_ps > kSteadyReferenceEdges * kClockPeriodPs ? time_ps - kSteadyReferenceEdges * kClockPeriodPs : 0;
+  auto it = std::lower_bound(points.begin(), points.end(), from,
+                             [](const RailPoint& point, uint64_t time) { return point.time_ps < time; });
+  if (it == points.end()) return true;
+  const float vref = it->vref;
+  for (; it != points.end() && it->time_ps <= time_ps + RailMonitor::kEdgesPerPoint * kClockPeriodPs; ++it) {
+    if (it->vref != vref) return false;
+  }
+  return true;
+}
+
 OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) {
   OnTimeStats stats;
   stats.min_error = std::numeric_limits<double>::infinity();
@@ -476,6 +514,10 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
       continue;
     }
     if (pulse.dac_code == 0) continue;
+    if (!reference_steady(pulse.rise_ps)) {
+      ++stats.unsteady_pulses;
+      continue;
+    }
 
     // Commanded on-time and this pulse's count, tap and offset. The phase's
     // on-time clamps at MIN_ON after the offset is taken off, so a pulse on

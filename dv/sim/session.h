@@ -41,6 +41,11 @@ struct LogEntry {
   int cause = 0;
   int action = 0;
   int repeats = 0;
+
+  // CAL_TABLE and CAL_COUNT of a line entry's line, read just after it
+  bool has_line_words = false;
+  uint32_t table_word = 0;
+  uint32_t count_word = 0;
 };
 
 struct Sampled {
@@ -58,6 +63,7 @@ struct OnTimeStats {
   int min_balance = 0;
   int max_balance = 0;
   int coarse_pulses = 0;
+  int unsteady_pulses = 0;
   std::vector<std::string> misses;
 };
 
@@ -116,6 +122,7 @@ class Session {
   static uint32_t base_ton(uint32_t reference, uint32_t tsw, uint32_t vin_avg, uint32_t min_on);
 
   OnTimeStats score_on_time(int phase, uint64_t from_ps, uint64_t to_ps);
+  bool reference_steady(uint64_t time_ps) const;
 
   // Shared checks: rail window, disabled stages, trim hand-off, APB, model
   void common_checks(uint64_t window_from_ps, bool check_rail = true);
@@ -148,6 +155,10 @@ class Session {
   std::vector<Sampled> phase_states_;
   std::vector<Sampled> cal_results_;
   uint64_t next_poll_ps_ = 0;
+  std::vector<std::pair<uint64_t, FieldSetting>> timed_;
+  size_t next_timed_ = 0;
+
+  void apply_timed_settings();
 };
 
 std::string format(const char* pattern, ...);

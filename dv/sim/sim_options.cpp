@@ -78,6 +78,15 @@ FieldSetting parse_setting(const std::string& text) {
 
 }  // namespace
 
+TimedSetting parse_timed_setting(const std::string& text) {
+  const auto colon = text.find(':');
+  if (colon == std::string::npos) throw std::runtime_error("--write takes T:REG.FIELD=VALUE, not '" + text + "'");
+  TimedSetting timed;
+  timed.time_s = parse_time(text.substr(0, colon));
+  timed.setting = parse_setting(text.substr(colon + 1));
+  return timed;
+}
+
 double parse_time(const std::string& text) {
   struct Unit {
     const char* suffix;
@@ -164,12 +173,13 @@ FaultSpec parse_fault(const std::string& text) {
 std::string usage_text() {
   return
       "usage: mrt_sim COMMAND [ARG] [options]\n"
-      "commands: startup | step | drift | fault | regs SCRIPT | selftest\n"
+      "commands: startup | step | drift | fault | regs SCRIPT | corner SCENARIO | selftest\n"
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
+      "  --write T:REG.FIELD=VALUE (repeatable) --boundary COUNT[:COUNT]\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
       "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C\n"
@@ -268,6 +278,11 @@ SimOptions parse_options(int argc, char** argv) {
       options.faults.push_back(parse_fault(need_value(flag)));
     } else if (flag == "--set") {
       options.settings.push_back(parse_setting(need_value(flag)));
+    } else if (flag == "--write") {
+      options.timed_settings.push_back(parse_timed_setting(need_value(flag)));
+    } else if (flag == "--boundary") {
+      options.boundary = parse_range(need_value(flag), flag);
+      options.boundary_given = true;
     } else if (flag == "--no-ins-offset") {
       options.ins_offset_auto = false;
     } else if (flag == "--no-regulation") {

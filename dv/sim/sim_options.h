@@ -34,6 +34,12 @@ struct FieldSetting {
   uint32_t value = 0;
 };
 
+// A register field written at a set time of the run (--write T:REG.FIELD=VALUE)
+struct TimedSetting {
+  double time_s = 0.0;
+  FieldSetting setting;
+};
+
 struct SimOptions {
   std::string command;
   std::vector<std::string> arguments;
@@ -51,6 +57,10 @@ struct SimOptions {
   double ins_min_ps = 300.0;
   double ins_max_ps = 800.0;
   uint64_t seed = 1;
+
+  // Ring count of every line at its placed code, drawn in [from, to]
+  Range boundary{};
+  bool boundary_given = false;
 
   // Plant
   double inductance = 150e-9;
@@ -84,6 +94,7 @@ struct SimOptions {
   uint64_t rand_init_seed = 0;
   std::vector<FaultSpec> faults;
   std::vector<FieldSetting> settings;
+  std::vector<TimedSetting> timed_settings;
   std::vector<std::string> plusargs;
   bool ins_offset_auto = true;
 
@@ -106,6 +117,8 @@ SimOptions parse_options(int argc, char** argv);
 double parse_time(const std::string& text);
 
 FaultSpec parse_fault(const std::string& text);
+
+TimedSetting parse_timed_setting(const std::string& text);
 
 std::string usage_text();
 
