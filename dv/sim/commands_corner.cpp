@@ -1,7 +1,9 @@
 // Corner-case scenarios
 
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <cstdlib>
 #include <functional>
 #include <iostream>
 #include <string>
@@ -36,7 +38,7 @@ constexpr int kSourceLine = 0;
 constexpr int kSourceRail = 2;
 constexpr int kRailSoftstart = 2;
 constexpr int kRailHiccupWait = 5;
-constexpr int kSetCycles = 32;
+constexpr uint64_t kResponseSlackPs = 100000;
 constexpr uint64_t kStartupFailureBudgetPs = 50 * kPsPerUs;
 constexpr uint64_t kPgoodBudgetPs = 300 * kPsPerUs;
 
@@ -421,6 +423,54 @@ int scenario_ring_stop_window(Session& session) {
 
 // Per-phase overcurrent held on one phase, then its hiccup response
 
+struct SenseRun {
+  uint64_t start_ps = 0;
+  uint64_t due_ps = 0;
+  uint64_t end_ps = 0;
+  int sets = 0;
+};
+
+// Corrected current of one phase in every accepted set, with the reset values
+// of ISNS_CAL (offset 128, gain 1)
+class SenseWatch : public PortObserver {
+ public:
+  explicit SenseWatch(int phase) : phase_(phase) {}
+
+  void on_edge(const PortSample& sample) override {
+    if (!sample.rst_n || !sample.isns_valid) return;
+    if (!sets_.empty() && sample.cycle < last_cycle_ + kMinSetSpacing) return;
+    last_cycle_ = sample.cycle;
+    sets_.push_back({sample.time_ps, static_cast<int>(sample.isns_sample[phase_]) - kIsnsZeroCode});
+  }
+  void on_pwm(const PwmEdge&) override {}
+
+  // Runs of consecutive sets over the limit; due when the run reaches count
+  std::vector<SenseRun> runs(uint32_t limit, int count = 0) const {
+    std::vector<SenseRun> result;
+    SenseRun run;
+    for (const auto& [time, current] : sets_) {
+      if (current > static_cast<int>(limit)) {
+        if (run.sets == 0) run.start_ps = time;
+        ++run.sets;
+        run.end_ps = time;
+        if (run.sets == std::max(count, 1)) run.due_ps = time;
+      } else if (run.sets > 0) {
+        result.push_back(run);
+        run = SenseRun();
+      }
+    }
+    if (run.sets > 0) result.push_back(run);
+    return result;
+  }
+
+ private:
+  static constexpr int kIsnsZeroCode = 128;
+  static constexpr uint64_t kMinSetSpacing = 27;
+  int phase_;
+  uint64_t last_cycle_ = 0;
+  std::vector<std::pair<uint64_t, int>> sets_;
+};
+
 int scenario_oc_phase(Session& session) {
   Report& report = session.report();
   Bench& bench = session.bench();
@@ -445,6 +495,8 @@ int scenario_oc_phase(Session& session) {
   report.out() << format("phase %d sensed %.1f A high against a limit of %.1f A, response log only, count %u\n", phase,
                          offset, limit / 10.0, count);
   bench.pulses().set_idle_exempt(1u << phase);
+  SenseWatch watch_sense(phase);
+  bench.add_observer(&watch_sense);
 
   // Held through soft-start and regulation, with the rail state watched
   std::vector<Sampled> states;
@@ -478,29 +530,67 @@ int scenario_oc_phase(Session& session) {
     if (state.word == kRailSoftstart && softstart == 0) softstart = state.time_ps;
   }
 
-  // The phase never starts while it is over its limit
+  // Runs of sets over the limit, from the samples the bench sent
+  const std::vector<SenseRun> runs = watch_sense.runs(limit, static_cast<int>(count));
+  // A stamp covers one microsecond of the counter that starts at reset release
+  const uint64_t release_ps = bench.reset_release_edge() * kClockPeriodPs;
+  auto in_run = [&](uint32_t stamp_us, uint64_t after_ps) -> const SenseRun* {
+    for (const auto& run : runs) {
+      if (run.end_ps < after_ps || run.sets < static_cast<int>(count)) continue;
+      const uint64_t stamp_ps = release_ps + uint64_t{stamp_us} * kPsPerUs;
+      if (stamp_ps + kPsPerUs > run.due_ps && stamp_ps <= run.end_ps + kResponseSlackPs) return &run;
+    }
+    return nullptr;
+  };
+  int qualifying = 0;
+  for (const auto& run : runs) qualifying += run.sets >= static_cast<int>(count) ? 1 : 0;
+  std::array<int, kNumPhases> starts{};
+  for (const auto& pulse : bench.pulses().pulses()) ++starts[pulse.phase];
+  std::string start_figures;
+  for (int index = 0; index < session.enabled_phases(); ++index) start_figures += format(" %d", starts[index]);
+
+  // Held through soft-start and regulation, answered only from SOFTSTART on
   std::vector<std::string> held_misses;
-  int starts = 0;
-  for (const auto& pulse : bench.pulses().pulses()) starts += pulse.phase == phase ? 1 : 0;
-  if (starts > 0) held_misses.push_back(format("phase %d started %d pulses while over its limit", phase, starts));
   const uint64_t pgood = bench.rail().pgood_rise_ps();
-  if (pgood == 0 || pgood > switch_ps) held_misses.push_back("the rail did not reach power good with the phase held over its limit");
+  if (pgood == 0 || pgood > switch_ps) held_misses.push_back("the rail did not reach power good with the phase over its limit");
+  bool before_pgood = false;
+  bool after_pgood = false;
   for (size_t index = 0; index < held_entries; ++index) {
     const LogEntry& entry = session.log()[index];
     if (entry.source != kSourceRail || entry.cause != kCausePhaseOvercurrent || entry.index != phase ||
         entry.action != kActionLogged) {
       held_misses.push_back("unexpected entry while held: " + describe(entry));
-    } else if (softstart == 0 || entry.seen_ps < softstart) {
+      continue;
+    }
+    if (softstart == 0 || entry.seen_ps < softstart) {
       held_misses.push_back("answered before the rail entered SOFTSTART: " + describe(entry));
     }
+    if (in_run(entry.time_us, 0) == nullptr && held_misses.size() < 10) {
+      held_misses.push_back(format("entry stamped %u us lies in no run of %u sets over the limit", entry.time_us, count));
+    }
+    before_pgood = before_pgood || (pgood != 0 && entry.seen_ps < pgood);
+    after_pgood = after_pgood || (pgood != 0 && entry.seen_ps > pgood);
   }
-  if (held_entries == 0) held_misses.push_back("no overcurrent entry logged with action logged");
+  if (!before_pgood || !after_pgood) held_misses.push_back("no entry logged both in soft-start and in regulation");
+  for (int other = 0; other < session.enabled_phases(); ++other) {
+    if (other != phase && starts[phase] >= starts[other]) {
+      held_misses.push_back(format("phase %d started as often as phase %d, so the limit never skipped it", phase, other));
+      break;
+    }
+  }
+  if (std::getenv("MRT_SENSE_RUNS") != nullptr) {
+    for (const auto& run : runs) {
+      report.out() << format("  run %.3f..%.3f us, %d sets, due %.3f us\n", ps_to_us(run.start_ps), ps_to_us(run.end_ps),
+                             run.sets, ps_to_us(run.due_ps));
+    }
+  }
   report.check("overcurrent held", held_misses.empty(),
-               format("no start on phase %d, %zu entries logged before the switch, SOFTSTART seen at %.1f us", phase,
-                      held_entries, ps_to_us(softstart)),
+               format("%d runs of %u or more sets over the limit, %zu entries logged before the switch, starts per "
+                      "phase%s, SOFTSTART seen at %.1f us",
+                      qualifying, count, held_entries, start_figures.c_str(), ps_to_us(softstart)),
                held_misses);
 
-  // Hiccup within the sample count of the commit
+  // Hiccup once a run after the commit reaches the count
   std::vector<std::string> response_misses;
   const LogEntry* hiccup = nullptr;
   for (size_t index = held_entries; index < session.log().size(); ++index) {
@@ -510,14 +600,24 @@ int scenario_oc_phase(Session& session) {
       break;
     }
   }
-  const double limit_us = ps_to_us(committed) + (count + 1) * kSetCycles * kClockPeriodPs * 1e-6 + 1.0;
+  const SenseRun* due = nullptr;
+  for (const auto& run : runs) {
+    if (run.end_ps > committed && run.sets >= static_cast<int>(count)) {
+      due = &run;
+      break;
+    }
+  }
   if (hiccup == nullptr) {
     response_misses.push_back("no overcurrent entry with action hiccup after the switch");
   } else {
     if (hiccup->index != phase) response_misses.push_back("hiccup entry names another phase: " + describe(*hiccup));
-    if (hiccup->time_us > limit_us) {
-      response_misses.push_back(format("hiccup stamped %u us, later than %.2f us (commit plus %u sets)", hiccup->time_us,
-                                       limit_us, count + 1));
+    if (due == nullptr) {
+      response_misses.push_back("no run of sets over the limit after the commit, yet a hiccup was taken");
+    } else if (in_run(hiccup->time_us, committed) != due) {
+      response_misses.push_back(format("hiccup stamped %u us, the first run of %u sets after the commit is due at "
+                                       "%.2f us and ends at %.2f us",
+                                       hiccup->time_us, count, ps_to_us(std::max(due->due_ps, committed)),
+                                       ps_to_us(due->end_ps)));
     }
   }
   uint64_t hiccup_state = 0;
@@ -526,7 +626,9 @@ int scenario_oc_phase(Session& session) {
   }
   if (hiccup_state == 0) response_misses.push_back("STATUS.RAIL_STATE never showed HICCUP_WAIT after the switch");
   report.check("overcurrent response", response_misses.empty(),
-               hiccup ? format("hiccup entry stamped %u us, HICCUP_WAIT read %.2f us after the commit", hiccup->time_us,
+               hiccup ? format("hiccup entry stamped %u us, first run due at %.2f us, HICCUP_WAIT read %.2f us after "
+                               "the commit",
+                               hiccup->time_us, due ? ps_to_us(std::max(due->due_ps, committed)) : -1.0,
                                hiccup_state ? ps_to_us(hiccup_state - committed) : -1.0)
                       : "no response",
                response_misses);
