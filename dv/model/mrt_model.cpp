@@ -793,6 +793,11 @@ void Model::apb(uint64_t edge) {
     } else if (!rail_after && rail_before && rail_ != RailState::kLatched) {
       enter(RailState::kOff, edge, "CTRL.RAIL_EN cleared");
     }
+
+    // FAULT_CLEAR takes a latched rail to OFF
+    const bool fault_clear = address == reg::kCtrl && !error && (now->pwdata & reg::kFaultClearBit) != 0 &&
+                             (now->pstrb & 1u) != 0;
+    if (fault_clear && rail_ == RailState::kLatched) enter(RailState::kOff, edge, "CTRL.FAULT_CLEAR");
     if (((registers_.shadow(reg::kRefCfg) ^ ref_before) >> 16) != 0 && tick_locked_) {
       tick_locked_ = false;
       resync("tick", format("REF_CFG.TICK_DIV written at edge %llu; tick phase relearned", ull(edge)));

@@ -60,6 +60,7 @@ constexpr uint32_t kTelTotal = 0x1E0;
 constexpr uint32_t kIdValue = 0x4D520100;
 constexpr uint32_t kCommitBit = 1u << 1;
 constexpr uint32_t kRailEnBit = 1u << 0;
+constexpr uint32_t kFaultClearBit = 1u << 2;
 }  // namespace reg
 
 const RegDef* find_register(uint32_t address);
