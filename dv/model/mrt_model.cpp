@@ -27,6 +27,10 @@ constexpr int kEopRecentKept = 8;
 // Interleave: spacing within half the running mean either way, a bench
 // figure because the specification gives none
 constexpr uint64_t kSteadyCycles = 256;
+
+// A shed or an add changes the active count in the ramp, and its first starts
+// are not spaced evenly, so the spacing is judged again only after this long
+constexpr uint64_t kEnableSettleCycles = 1024;
 constexpr double kSpacingTolerance = 0.5;
 constexpr double kSpacingAverage = 16.0;
 constexpr int kSpacingWarmup = 16;
@@ -459,6 +463,10 @@ void Model::step(uint64_t edge) {
     loop_cycle.ripple = flops * int64_t{vin_history_.at(past)} - actives * int64_t{ref_history_.at(past) >> 3};
   }
   if (loop_cycle.sample_valid && std::abs(loop_cycle.sample) > kQuietErrorLsb) last_loud_sample_ = cycle;
+  if (before != nullptr && before->ps_en != now->ps_en && now->ps_en != 0 && before->ps_en != 0) {
+    enable_change_ = cycle;
+    spacing_count_ = 0;
+  }
   loop_.set_edge(cycle);
   const bool trigger = loop_.step(loop_config(registers_), loop_cycle);
 
@@ -621,7 +629,7 @@ void Model::sequence(uint64_t edge, bool trigger) {
 void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   if (observed == 0) return;
   const uint64_t from = start > kSteadyCycles ? start - kSteadyCycles : 0;
-  const bool quiet = start > last_loud_sample_ + kSteadyCycles;
+  const bool quiet = start > last_loud_sample_ + kSteadyCycles && start > enable_change_ + kEnableSettleCycles;
   const bool steady = rail_ == RailState::kRegulate && start >= rail_since_ + kRegulateSettle && !boost && quiet &&
                       popcount(observed) == 1 && ref_history_.in_window(from, start - 2).size() == 1;
   const int phase = __builtin_ctz(observed);

@@ -255,6 +255,7 @@ class Model : public ReferenceModel {
   double spacing_mean_ = 0.0;
   bool after_burst_ = false;
   uint64_t last_loud_sample_ = 0;
+  uint64_t enable_change_ = 0;
   int spacing_count_ = 0;
 
   void progress(const std::string& text);

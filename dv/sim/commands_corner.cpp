@@ -92,6 +92,15 @@ const PulseRecord* first_pulse(Session& session, int phase, uint64_t after_ps) {
   return nullptr;
 }
 
+// Trim in use for the last pulse of a phase that started before a time
+int last_pulse_trim(Session& session, int phase, uint64_t before_ps) {
+  int trim = -1;
+  for (const auto& pulse : session.bench().pulses().pulses()) {
+    if (pulse.phase == phase && pulse.rise_ps < before_ps) trim = pulse.trim;
+  }
+  return trim;
+}
+
 std::vector<LogEntry> line_entries(Session& session, int line) {
   std::vector<LogEntry> entries;
   for (const auto& entry : session.log()) {
@@ -674,6 +683,18 @@ int scenario_shed_addback(Session& session) {
     AddBackEvent event;
     event.window = window;
 
+    // Bring the phase back if it is out, then wait for a fresh shed
+    if (!bit(bench.outputs().ps_en, phase)) {
+      bench.plant().move_load(bench.now_ps() * 1e-12, kHighLoadA);
+      if (!run_until_true(session, bench.now_ps() + 200 * kPsPerUs, [&]() { return bit(bench.outputs().ps_en, phase); },
+                          kPsPerUs / 4)) {
+        run_misses.push_back(format("window %d: phase %d did not come back before the event", window, phase));
+        break;
+      }
+      session.run_until(bench.now_ps() + kHighLoadHoldPs, kPollPs);
+      bench.plant().move_load(bench.now_ps() * 1e-12, kLowLoadA);
+    }
+
     // Wait for the shed and the start of the recalibration
     if (!run_until_true(session, bench.now_ps() + kShedTimeoutPs, [&]() { return !bit(bench.outputs().ps_en, phase); },
                         kPsPerUs / 4)) {
@@ -681,12 +702,14 @@ int scenario_shed_addback(Session& session) {
       break;
     }
     event.shed_ps = bench.now_ps();
+    report.out() << format("  %.3f us: phase %d shed, stage enables %02x, rings %03x\n", ps_to_us(event.shed_ps), phase,
+                           bench.outputs().ps_en, bench.outputs().ring_en);
     if (!run_until_true(session, bench.now_ps() + 20 * kPsPerUs, [&]() { return bit(bench.outputs().ring_en, phase); })) {
       run_misses.push_back(format("window %d: no recalibration started within 20 us of the shed", window));
       break;
     }
     event.ring_on_ps = bench.now_ps();
-    event.trim_before = trim_at(session, phase, event.shed_ps - kClockPeriodPs * 8);
+    event.trim_before = last_pulse_trim(session, phase, event.shed_ps);
     event.replica_before = trim_at(session, kReplicaLine, event.shed_ps);
     event.first_window = grid.next_start(bench.edge() + kHealthEdges);
 
