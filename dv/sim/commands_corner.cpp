@@ -649,6 +649,35 @@ int scenario_oc_phase(Session& session) {
 // Shed phase 7 added back by a load step during its recalibration, once in
 // every window of the attempt
 
+// Bring a shed phase back with a load step if it is out, then wait at light
+// load for a fresh shed and the start of its recalibration
+bool await_recalibration(Session& session, int phase, uint64_t& shed_ps, std::string& miss) {
+  Bench& bench = session.bench();
+  if (!bit(bench.outputs().ps_en, phase)) {
+    bench.plant().move_load(bench.now_ps() * 1e-12, kHighLoadA);
+    if (!run_until_true(session, bench.now_ps() + 200 * kPsPerUs, [&]() { return bit(bench.outputs().ps_en, phase); },
+                        kPsPerUs / 4)) {
+      miss = format("phase %d did not come back at %.0f A", phase, kHighLoadA);
+      return false;
+    }
+    session.run_until(bench.now_ps() + kHighLoadHoldPs, kPollPs);
+    bench.plant().move_load(bench.now_ps() * 1e-12, kLowLoadA);
+  }
+  if (!run_until_true(session, bench.now_ps() + kShedTimeoutPs, [&]() { return !bit(bench.outputs().ps_en, phase); },
+                      kPsPerUs / 4)) {
+    miss = format("phase %d was not shed within 400 us", phase);
+    return false;
+  }
+  shed_ps = bench.now_ps();
+  session.report().out() << format("  %.3f us: phase %d shed, stage enables %02x, rings %03x\n", ps_to_us(shed_ps),
+                                   phase, bench.outputs().ps_en, bench.outputs().ring_en);
+  if (!run_until_true(session, bench.now_ps() + 20 * kPsPerUs, [&]() { return bit(bench.outputs().ring_en, phase); })) {
+    miss = "no recalibration started within 20 us of the shed";
+    return false;
+  }
+  return true;
+}
+
 struct AddBackEvent {
   int window = 0;
   uint64_t shed_ps = 0;
@@ -683,29 +712,9 @@ int scenario_shed_addback(Session& session) {
     AddBackEvent event;
     event.window = window;
 
-    // Bring the phase back if it is out, then wait for a fresh shed
-    if (!bit(bench.outputs().ps_en, phase)) {
-      bench.plant().move_load(bench.now_ps() * 1e-12, kHighLoadA);
-      if (!run_until_true(session, bench.now_ps() + 200 * kPsPerUs, [&]() { return bit(bench.outputs().ps_en, phase); },
-                          kPsPerUs / 4)) {
-        run_misses.push_back(format("window %d: phase %d did not come back before the event", window, phase));
-        break;
-      }
-      session.run_until(bench.now_ps() + kHighLoadHoldPs, kPollPs);
-      bench.plant().move_load(bench.now_ps() * 1e-12, kLowLoadA);
-    }
-
-    // Wait for the shed and the start of the recalibration
-    if (!run_until_true(session, bench.now_ps() + kShedTimeoutPs, [&]() { return !bit(bench.outputs().ps_en, phase); },
-                        kPsPerUs / 4)) {
-      run_misses.push_back(format("window %d: phase %d was not shed within 400 us", window, phase));
-      break;
-    }
-    event.shed_ps = bench.now_ps();
-    report.out() << format("  %.3f us: phase %d shed, stage enables %02x, rings %03x\n", ps_to_us(event.shed_ps), phase,
-                           bench.outputs().ps_en, bench.outputs().ring_en);
-    if (!run_until_true(session, bench.now_ps() + 20 * kPsPerUs, [&]() { return bit(bench.outputs().ring_en, phase); })) {
-      run_misses.push_back(format("window %d: no recalibration started within 20 us of the shed", window));
+    std::string miss;
+    if (!await_recalibration(session, phase, event.shed_ps, miss)) {
+      run_misses.push_back(format("window %d: %s", window, miss.c_str()));
       break;
     }
     event.ring_on_ps = bench.now_ps();
@@ -820,15 +829,9 @@ int scenario_retry_addback(Session& session) {
   if (!grid.known || pgood == 0) run_misses.push_back("no window grid or no power good");
 
   // Shed and recalibration start
-  if (run_misses.empty() &&
-      !run_until_true(session, bench.now_ps() + kShedTimeoutPs, [&]() { return !bit(bench.outputs().ps_en, phase); },
-                      kPsPerUs / 4)) {
-    run_misses.push_back("phase 7 was not shed within 400 us");
-  }
-  if (run_misses.empty() &&
-      !run_until_true(session, bench.now_ps() + 20 * kPsPerUs, [&]() { return bit(bench.outputs().ring_en, phase); })) {
-    run_misses.push_back("no recalibration started within 20 us of the shed");
-  }
+  uint64_t shed_ps = 0;
+  std::string miss;
+  if (run_misses.empty() && !await_recalibration(session, phase, shed_ps, miss)) run_misses.push_back(miss);
 
   // Glitch burst inside the second verify window, so the two counts of k differ
   if (run_misses.empty()) {
