@@ -966,6 +966,11 @@ int scenario_shed_drift(Session& session) {
   }
   session.print_log();
   const uint64_t pgood = bench.rail().pgood_rise_ps();
+  std::string steps;
+  for (const auto& change : bench.pulses().trim_changes()) {
+    if (change.line == kReplicaLine) steps += format(" %.1f (%d)", ps_to_us(change.time_ps), change.to);
+  }
+  report.out() << "replica steps at" << steps << " us\n";
 
   // Shed, recalibration and return of phase 7
   uint64_t shed = 0;
@@ -974,11 +979,13 @@ int scenario_shed_drift(Session& session) {
     if (pgood != 0 && time > pgood && shed == 0 && !bit(enable, phase)) shed = time;
     if (shed != 0 && back == 0 && bit(enable, phase)) back = time;
   }
+  // The recalibration runs from the first ring enable after the shed to the
+  // last ring stop before the return, retries included
   uint64_t ring_on = 0;
   uint64_t ring_off = 0;
   for (const auto& [time, ring] : rings) {
     if (shed != 0 && time >= shed && ring && ring_on == 0) ring_on = time;
-    if (ring_on != 0 && time > ring_on && !ring && ring_off == 0) ring_off = time;
+    if (ring_on != 0 && time > ring_on && !ring && (back == 0 || time <= back)) ring_off = time;
   }
   std::vector<std::string> misses;
   if (shed == 0) misses.push_back("phase 7 was never shed after power good");
@@ -1031,9 +1038,13 @@ int scenario_shed_drift(Session& session) {
   report.check("trim tracking", follow.empty(), format("replica moved %+d from power good", replica_total), follow);
   all_on_time_check(session, "on-time over time", pgood, end, 1u << phase);
 
+  // A drifting line can fail a bracket, but its retry must pass
   std::vector<std::string> log_misses = session.cause_log_misses();
-  for (const auto& entry : session.log()) log_misses.push_back("cause logged: " + describe(entry));
-  report.check("no cause", log_misses.empty(), format("%zu log entries", session.log().size()), log_misses);
+  for (const auto& entry : session.log()) {
+    if (entry.source != kSourceLine) log_misses.push_back("cause logged: " + describe(entry));
+  }
+  report.check("cause log", log_misses.empty(), format("%zu log entries", session.log().size()), log_misses);
+  retry_pass_check(session, end);
   session.common_checks(pgood);
   return report.finish();
 }
