@@ -373,6 +373,7 @@ void Model::reset_state() {
   stages_before_ = false;
   latency_watch_.clear();
   sense_.reset();
+  shed_watch_.reset();
   pending_history_.clear();
   ss_done_ = false;
   table_valid_.fill(false);
@@ -489,6 +490,19 @@ void Model::step(uint64_t edge) {
   }
 
   track_rail(edge);
+
+  // Add and shed decisions against the stage enables
+  if (options_.enable_shedding) {
+    ShedCycle shed;
+    shed.cycle = cycle;
+    shed.tick_known = tick_locked_;
+    shed.tick = tick_now_;
+    shed.boost = loop_.boost();
+    shed.total = static_cast<int>(sense_.total_history().at(cycle));
+    shed.active = now->ps_en;
+    shed.active_next = ahead != nullptr ? ahead->ps_en : now->ps_en;
+    shed_watch_.step(shed, shed_config(registers_), checks_.shed_decision);
+  }
   score_pulses(edge);
   score_latency(edge);
   pending_before_ = pending_;
@@ -1043,6 +1057,7 @@ void Model::track_rail(uint64_t edge) {
 
   const bool tick_now = tick_locked_ && cycle == next_tick_;
   if (tick_now) next_tick_ += tick_div + 1;
+  tick_now_ = tick_now;
 
   // Leaving a stopped state shows as a code step or enabled stages
   const bool stopped = rail_ == RailState::kCalibrate || rail_ == RailState::kFault ||
@@ -1300,7 +1315,8 @@ int Model::report(std::ostream& out) {
                         &checks_.trim_handoff,  &checks_.trim_step,       &checks_.stage_cut,
                         &checks_.pwm_width,     &checks_.bad_pulse_mode,  &checks_.sar_bracket,
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
-                        &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log};
+                        &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
+                        &checks_.shed_decision};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

@@ -15,6 +15,7 @@
 #include "mrt_model.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
+#include "mrt_shed.h"
 #include "mrt_ton.h"
 
 namespace mrt {
@@ -107,6 +108,7 @@ class Model : public ReferenceModel {
     Check cal_status{"cal_status"};
     Check parameters{"parameters"};
     Check cause_log{"cause_log"};
+    Check shed_decision{"shed_decision"};
   };
 
   ModelOptions options_;
@@ -256,6 +258,8 @@ class Model : public ReferenceModel {
   bool after_burst_ = false;
   uint64_t last_loud_sample_ = 0;
   uint64_t enable_change_ = 0;
+  ShedWatch shed_watch_;
+  bool tick_now_ = false;
   int spacing_count_ = 0;
 
   void progress(const std::string& text);
