@@ -383,6 +383,32 @@ void check_apb_master(Report& report) {
   report.check("APB master", misses.empty(), "setup then access held until PREADY, 0, 1 and 5 wait states", misses);
 }
 
+// Boundary placement reads back in the ring count, and a moved load slews from
+// wherever it stood
+void check_placement_and_load(Report& report) {
+  std::vector<std::string> misses;
+  DelayLine line(5, 7, DelayLineParams());
+  for (const double count : {2047.05, 2047.5, 2047.95}) {
+    line.place(40, count, 25.0);
+    if (std::fabs(line.ring_count(40, 25.0) - count) > 1e-6) {
+      misses.push_back(format("placed at %.2f, formula gives %.4f", count, line.ring_count(40, 25.0)));
+    }
+    const double seen = static_cast<double>(ring_count(line, 40, 25.0, {}, kWindowPs));
+    if (std::fabs(seen - count) > 1.0) misses.push_back(format("placed at %.2f, the ring counts %.0f", count, seen));
+  }
+  if (line.ideal_trim(25.0) != 40) misses.push_back(format("ideal code %d after placing code 40", line.ideal_trim(25.0)));
+
+  LoadProfile load(10.0, 10.0, 0.0, 1e9, 0.0);
+  load.move_to(100e-9, 140.0);
+  if (std::fabs(load.setpoint(50e-9) - 10.0) > 1e-9 || std::fabs(load.setpoint(150e-9) - 60.0) > 1e-6 ||
+      std::fabs(load.setpoint(300e-9) - 140.0) > 1e-9) {
+    misses.push_back("a moved load does not slew from 10 A to 140 A at 1 A/ns");
+  }
+  load.move_to(200e-9, 10.0);
+  if (std::fabs(load.setpoint(250e-9) - 60.0) > 1e-6) misses.push_back("a second move does not start from the setpoint");
+  report.check("placement and load moves", misses.empty(), "three placed counts, two load moves", misses);
+}
+
 }  // namespace
 
 int run_selftest(const SimOptions&) {
@@ -392,6 +418,7 @@ int run_selftest(const SimOptions&) {
   check_plant_diode(report);
   check_delay_line(report);
   check_line_events(report);
+  check_placement_and_load(report);
   check_samplers(report);
   check_base_ton(report);
   check_register_map(report);
