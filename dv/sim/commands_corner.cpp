@@ -1093,6 +1093,11 @@ void retry_pass_check(Session& session, uint64_t end_ps) {
     }
     const uint64_t passed = session.first_bit_set(session.cal_results(), field_lsb_passed() + line, entry.seen_ps);
     if (passed == 0) misses.push_back(format("line %d shows no pass after its retry: %s", line, detail.c_str()));
+    uint32_t table = 0;
+    session.read("CAL_TABLE[" + std::to_string(line) + "]", table);
+    if (session.field_of("CAL_TABLE[0]", "PASSED", table) != 1 || session.field_of("CAL_TABLE[0]", "GAVE_UP", table) != 0) {
+      misses.push_back(format("CAL_TABLE[%d] reads %08x at the end, not passed", line, table));
+    }
   }
   for (const auto& note : notes) report.out() << "  cause without a fault: " << note << "\n";
   report.check("retries pass", misses.empty(),
