@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
-#include <cstdlib>
 #include <functional>
 #include <iostream>
 #include <string>
@@ -587,12 +586,6 @@ int scenario_oc_phase(Session& session) {
       break;
     }
   }
-  if (std::getenv("MRT_SENSE_RUNS") != nullptr) {
-    for (const auto& run : runs) {
-      report.out() << format("  run %.3f..%.3f us, %d sets, due %.3f us\n", ps_to_us(run.start_ps), ps_to_us(run.end_ps),
-                             run.sets, ps_to_us(run.due_ps));
-    }
-  }
   report.check("overcurrent held", held_misses.empty(),
                format("%d runs of %u or more sets over the limit, %zu entries logged before the switch, starts per "
                       "phase%s, SOFTSTART seen at %.1f us",
@@ -694,7 +687,6 @@ struct AddBackEvent {
 int scenario_shed_addback(Session& session) {
   Report& report = session.report();
   Bench& bench = session.bench();
-  const SimOptions& options = session.options();
   const int phase = kShedPhase;
   session.set_check_empty_log(true);
   run_until_true(session, 600 * kPsPerUs, [&]() { return bench.rail().pgood_rise_ps() != 0; }, kPsPerUs);
@@ -802,7 +794,6 @@ int scenario_shed_addback(Session& session) {
     on_time_check(session, "on-time after " + window_name(event.window), phase, event.return_ps, event.low_ps);
   }
   session.common_checks(pgood);
-  (void)options;
   return report.finish();
 }
 
