@@ -22,6 +22,7 @@ constexpr uint64_t kHealthEdges = 256;
 constexpr uint64_t kPollPs = 1 * kPsPerUs;
 constexpr uint64_t kFineStepPs = 50000;
 constexpr uint64_t kStepIntoWindowEdges = 800;
+constexpr int kMaxSkippedAttempts = 6;
 constexpr int kSarWindows = 6;
 constexpr int kVerifyWindows = 3;
 constexpr int kReplicaLine = 8;
@@ -644,16 +645,20 @@ int scenario_oc_phase(Session& session) {
 
 // Bring a shed phase back with a load step if it is out, then wait at light
 // load for a fresh shed and the start of its recalibration
-bool await_recalibration(Session& session, int phase, uint64_t& shed_ps, std::string& miss) {
+bool await_recalibration(Session& session, int phase, uint64_t& shed_ps, std::string& miss,
+                         uint64_t hold_ps = kHighLoadHoldPs) {
   Bench& bench = session.bench();
   if (!bit(bench.outputs().ps_en, phase)) {
+    session.report().out() << format("  %.3f us: load to %.0f A to bring phase %d back\n", ps_to_us(bench.now_ps()),
+                                     kHighLoadA, phase);
     bench.plant().move_load(bench.now_ps() * 1e-12, kHighLoadA);
     if (!run_until_true(session, bench.now_ps() + 200 * kPsPerUs, [&]() { return bit(bench.outputs().ps_en, phase); },
                         kPsPerUs / 4)) {
       miss = format("phase %d did not come back at %.0f A", phase, kHighLoadA);
       return false;
     }
-    session.run_until(bench.now_ps() + kHighLoadHoldPs, kPollPs);
+    session.run_until(bench.now_ps() + hold_ps, kPollPs);
+    session.report().out() << format("  %.3f us: load to %.0f A\n", ps_to_us(bench.now_ps()), kLowLoadA);
     bench.plant().move_load(bench.now_ps() * 1e-12, kLowLoadA);
   }
   if (!run_until_true(session, bench.now_ps() + kShedTimeoutPs, [&]() { return !bit(bench.outputs().ps_en, phase); },
@@ -664,11 +669,35 @@ bool await_recalibration(Session& session, int phase, uint64_t& shed_ps, std::st
   shed_ps = bench.now_ps();
   session.report().out() << format("  %.3f us: phase %d shed, stage enables %02x, rings %03x\n", ps_to_us(shed_ps),
                                    phase, bench.outputs().ps_en, bench.outputs().ring_en);
-  if (!run_until_true(session, bench.now_ps() + 20 * kPsPerUs, [&]() { return bit(bench.outputs().ring_en, phase); })) {
+  // Step one cycle at a time, because the enable edge places the attempt's windows
+  if (!run_until_true(session, bench.now_ps() + 20 * kPsPerUs, [&]() { return bit(bench.outputs().ring_en, phase); },
+                      kClockPeriodPs)) {
     miss = "no recalibration started within 20 us of the shed";
     return false;
   }
   return true;
+}
+
+// Edge of the trim write to 32 that begins an attempt, or the ring enable edge
+// when the trim already stood at 32
+uint64_t attempt_start_edge(Session& session, int line, uint64_t shed_ps, uint64_t ring_edge) {
+  uint64_t start = ring_edge;
+  for (const auto& change : session.bench().pulses().trim_changes()) {
+    if (change.line == line && change.to == kTrimMid && change.time_ps + 2 * kPsPerUs > shed_ps &&
+        change.edge <= ring_edge) {
+      start = change.edge;
+    }
+  }
+  return start;
+}
+
+// First trial code other than 32 after a ring enable: the code of window 2,
+// written in the gap before it
+uint64_t window_two_write(Session& session, int line, uint64_t ring_edge) {
+  for (const auto& change : session.bench().pulses().trim_changes()) {
+    if (change.line == line && change.edge > ring_edge && change.to != kTrimMid) return change.edge;
+  }
+  return 0;
 }
 
 struct AddBackEvent {
@@ -684,7 +713,7 @@ struct AddBackEvent {
   int replica_before = 0;
 };
 
-int scenario_shed_addback(Session& session) {
+int scenario_shed_addback(Session& session, bool time_health) {
   Report& report = session.report();
   Bench& bench = session.bench();
   const int phase = kShedPhase;
@@ -700,6 +729,9 @@ int scenario_shed_addback(Session& session) {
 
   std::vector<AddBackEvent> events;
   std::vector<std::string> run_misses;
+  int skipped = 0;
+  int health_clear = 0;
+  std::vector<std::string> health_misses;
   for (int window = 1; window <= kSarWindows + kVerifyWindows; ++window) {
     AddBackEvent event;
     event.window = window;
@@ -713,6 +745,38 @@ int scenario_shed_addback(Session& session) {
     event.trim_before = last_pulse_trim(session, phase, event.shed_ps);
     event.replica_before = trim_at(session, kReplicaLine, event.shed_ps);
     event.first_window = grid.next_start(bench.edge() + kHealthEdges);
+
+    // The first window counts from the ring enable, but the design may count
+    // from the trim write before it; skip an attempt where the two differ
+    const uint64_t attempt_edge = attempt_start_edge(session, phase, event.shed_ps, bench.edge());
+    if (grid.next_start(attempt_edge + kHealthEdges) != event.first_window && skipped < kMaxSkippedAttempts) {
+      ++skipped;
+      if (time_health) {
+        const uint64_t ring_edge = bench.edge();
+        run_until_true(session, bench.now_ps() + 30 * kPsPerUs,
+                       [&]() { return window_two_write(session, phase, ring_edge) != 0; }, kPsPerUs / 4);
+        const uint64_t trial = window_two_write(session, phase, ring_edge);
+        const uint64_t latest = trial + kGapEdges - kWindowPeriodEdges;
+        std::string text = format("attempt with the trim write at edge %llu and the ring enable at edge %llu: ",
+                                  static_cast<unsigned long long>(attempt_edge),
+                                  static_cast<unsigned long long>(ring_edge));
+        if (trial == 0) {
+          health_misses.push_back(text + "no trial code for window 2 seen");
+        } else if (latest < ring_edge + kHealthEdges) {
+          health_misses.push_back(text + format("window 1 began by edge %llu, %lld cycles after the ring enable",
+                                                static_cast<unsigned long long>(latest),
+                                                static_cast<long long>(latest) - static_cast<long long>(ring_edge)));
+        } else {
+          ++health_clear;
+        }
+      }
+      report.out() << format("  %.3f us: attempt skipped, its first window is not certain (trim write at edge %llu, "
+                             "ring enable at edge %llu)\n",
+                             ps_to_us(bench.now_ps()), static_cast<unsigned long long>(attempt_edge),
+                             static_cast<unsigned long long>(bench.edge()));
+      --window;
+      continue;
+    }
 
     // Step the load a little way into the chosen window
     const uint64_t step_edge = event.first_window + (window - 1) * kWindowPeriodEdges + kStepIntoWindowEdges;
@@ -738,8 +802,9 @@ int scenario_shed_addback(Session& session) {
   }
   session.run_until(bench.now_ps() + 10 * kPsPerUs, kPollPs);
   session.print_log();
-  report.check("add-back events", run_misses.empty(), format("%zu of %d events run", events.size(),
-                                                             kSarWindows + kVerifyWindows),
+  report.check("add-back events", run_misses.empty(),
+               format("%zu of %d events run, %d attempts skipped for an uncertain first window", events.size(),
+                      kSarWindows + kVerifyWindows, skipped),
                run_misses);
 
   // Each event against the return rules for a phase that last passed
@@ -755,6 +820,24 @@ int scenario_shed_addback(Session& session) {
       place_misses.push_back(format("aimed at %s: load step in %s, ring off or return in %s",
                                     window_name(event.window).c_str(), window_name(hit).c_str(),
                                     window_name(add_window).c_str()));
+    }
+
+    // The attempt's own trial code for window 2 must land in the gap the grid predicts
+    if (event.window >= 2) {
+      const uint64_t predicted = event.first_window + kWindowPeriodEdges - kGapEdges;
+      uint64_t seen = 0;
+      for (const auto& change : bench.pulses().trim_changes()) {
+        if (change.line == phase && change.time_ps > event.ring_on_ps && change.to != kTrimMid) {
+          seen = change.edge;
+          break;
+        }
+      }
+      if (seen == 0 || seen + kGapEdges + 8 < predicted || seen > predicted + kGapEdges + 8) {
+        place_misses.push_back(format("%s: the trial code for window 2 was written at edge %llu, the grid predicts "
+                                      "edge %llu (ring on seen at edge %llu)", window_name(event.window).c_str(),
+                                      static_cast<unsigned long long>(seen), static_cast<unsigned long long>(predicted),
+                                      static_cast<unsigned long long>(event.ring_on_ps / kClockPeriodPs)));
+      }
     }
     const int expected = event.trim_before + trim_at(session, kReplicaLine, event.return_ps) - event.replica_before;
     const PulseRecord* pulse = event.return_ps ? first_pulse(session, phase, event.return_ps) : nullptr;
@@ -779,6 +862,15 @@ int scenario_shed_addback(Session& session) {
                                      pulse ? (pulse->launched ? "fine" : "coarse") : "missing", pulse ? pulse->trim : -1,
                                      expected));
     }
+  }
+  if (time_health) {
+    std::vector<std::string> misses = health_misses;
+    if (skipped == 0) misses.push_back("no attempt had its ring enable and trim write on either side of a window limit");
+    report.check("health check before window 1", misses.empty(),
+                 format("%d attempts timed where the ring enable and the trim write disagree, %d began window 1 at "
+                        "least %llu cycles after the ring enable",
+                        skipped, health_clear, static_cast<unsigned long long>(kHealthEdges)),
+                 misses);
   }
   report.check("add-back placement", place_misses.empty() && !events.empty(),
                format("%zu events, each in the window it was aimed at", events.size()), place_misses);
@@ -1128,7 +1220,7 @@ int run_corner(const SimOptions& options) {
   Report report(std::cout);
   if (options.arguments.empty()) {
     report.fail("scenario", "no scenario given (boundary, ring_stop_window, oc_phase, shed_addback, retry_addback, "
-                            "shed_drift)");
+                            "shed_drift, shed_addback_health)");
     return report.finish();
   }
   const std::string scenario = options.arguments[0];
@@ -1138,7 +1230,8 @@ int run_corner(const SimOptions& options) {
   if (scenario == "boundary") runner = scenario_boundary;
   if (scenario == "ring_stop_window") runner = scenario_ring_stop_window;
   if (scenario == "oc_phase") runner = scenario_oc_phase;
-  if (scenario == "shed_addback") runner = scenario_shed_addback;
+  if (scenario == "shed_addback") runner = [](Session& run) { return scenario_shed_addback(run, false); };
+  if (scenario == "shed_addback_health") runner = [](Session& run) { return scenario_shed_addback(run, true); };
   if (scenario == "retry_addback") runner = scenario_retry_addback;
   if (scenario == "shed_drift") runner = scenario_shed_drift;
   if (runner == nullptr) {
