@@ -464,6 +464,7 @@ void Model::step(uint64_t edge) {
     loop_cycle.ripple = flops * int64_t{vin_history_.at(past)} - actives * int64_t{ref_history_.at(past) >> 3};
   }
   if (loop_cycle.sample_valid && std::abs(loop_cycle.sample) > kQuietErrorLsb) last_loud_sample_ = cycle;
+  resolve_spacing(cycle, false);
   if (before != nullptr && before->ps_en != now->ps_en && now->ps_en != 0 && before->ps_en != 0) {
     enable_change_ = cycle;
     spacing_count_ = 0;
@@ -677,10 +678,10 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   if (spacing_count_ >= kSpacingWarmup && !burst && !gap_after_burst && judged) {
     even = spacing >= spacing_mean_ * (1.0 - kSpacingTolerance) && spacing <= spacing_mean_ * (1.0 + kSpacingTolerance);
   }
-  checks_.interleave.score(phase == expected && even,
-                           format("start %llu on phase %d after phase %d (expected %d), spacing %.0f cycles against "
-                                  "a mean of %.1f",
-                                  ull(start), phase, interleave_phase_, expected, spacing, spacing_mean_));
+  pending_spacing_.push_back({start, phase == expected && even,
+                              format("start %llu on phase %d after phase %d (expected %d), spacing %.0f cycles against "
+                                     "a mean of %.1f",
+                                     ull(start), phase, interleave_phase_, expected, spacing, spacing_mean_)});
   if (burst) {
     spacing_count_ = 0;
   } else if (!gap_after_burst) {
@@ -690,6 +691,16 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   }
   interleave_phase_ = phase;
   interleave_cycle_ = start;
+}
+
+// A spacing is judged once the error samples after it are known, because the
+// ADC shows a load step only some 60 cycles after the starts react to it
+void Model::resolve_spacing(uint64_t cycle, bool final) {
+  while (!pending_spacing_.empty() && (final || pending_spacing_.front().start + kSteadyCycles < cycle)) {
+    const PendingSpacing& spacing = pending_spacing_.front();
+    if (last_loud_sample_ < spacing.start) checks_.interleave.score(spacing.good, spacing.detail);
+    pending_spacing_.pop_front();
+  }
 }
 
 void Model::score_latency(uint64_t edge) {
@@ -1286,6 +1297,7 @@ void Model::score_pulse(const SeenPulse& pulse) {
 // Report
 
 int Model::report(std::ostream& out) {
+  resolve_spacing(0, true);
   out << "reference model: " << edges_stepped_ << " edges stepped, " << pulses_scored_ << " pulses scored, "
       << "largest sample-to-PWM latency " << max_latency_ << " cycles\n";
   out << "reference model: the last " << options_.lookahead << " edges before the report are not stepped\n";

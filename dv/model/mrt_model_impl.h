@@ -258,6 +258,13 @@ class Model : public ReferenceModel {
   bool after_burst_ = false;
   uint64_t last_loud_sample_ = 0;
   uint64_t enable_change_ = 0;
+  struct PendingSpacing {
+    uint64_t start = 0;
+    bool good = true;
+    std::string detail;
+  };
+  std::deque<PendingSpacing> pending_spacing_;
+  void resolve_spacing(uint64_t cycle, bool final);
   ShedWatch shed_watch_;
   bool tick_now_ = false;
   int spacing_count_ = 0;
