@@ -281,6 +281,10 @@ int run_regs(const SimOptions& options) {
     return report.finish();
   }
   const std::string path = options.arguments[0];
+  if (!options.timed_settings.empty()) {
+    report.fail("timed writes", "a register script takes no --write; use wr and wait in the script");
+    return report.finish();
+  }
   std::vector<std::string> errors;
   const std::vector<ScriptLine> lines = load_script(path, errors);
   if (!errors.empty()) {
