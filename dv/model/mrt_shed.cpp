@@ -53,12 +53,14 @@ ShedConfig shed_config(const RegisterFile& registers) {
 void ShedWatch::reset() { *this = ShedWatch(); }
 
 void ShedWatch::step(const ShedCycle& now, const ShedConfig& config, Check& decisions) {
-  const uint32_t out = config.phase_en & ~now.active;
+  // A phase that PHASE_EN brings in joins by its own rules, so it is left out
+  if (config.phase_en != phase_en_before_) phase_en_change_ = now.cycle;
+  phase_en_joining_ = (phase_en_joining_ | (config.phase_en & ~phase_en_before_)) & config.phase_en & ~now.active;
+  phase_en_before_ = config.phase_en;
+  const uint32_t out = config.phase_en & ~now.active & ~phase_en_joining_;
   const int n = popcount(now.active);
   const int total = as_signed(now.total, kTotalBits);
   const bool running = now.active != 0 && now.active_next != 0;
-  if (config.phase_en != phase_en_before_) phase_en_change_ = now.cycle;
-  phase_en_before_ = config.phase_en;
   const bool phase_en_quiet = now.cycle > phase_en_change_ + kAddWindowCycles;
 
   // Dwell in microsecond ticks, counted only once the tick phase is known
@@ -88,7 +90,7 @@ void ShedWatch::step(const ShedCycle& now, const ShedConfig& config, Check& deci
   // Every change of the stage enables while the rail runs
   if (!running || !phase_en_quiet) return;
   const uint32_t fell = now.active & ~now.active_next & config.phase_en;
-  const uint32_t rose = now.active_next & ~now.active & config.phase_en;
+  const uint32_t rose = now.active_next & ~now.active & config.phase_en & ~phase_en_joining_;
   for (uint32_t mask = fell; mask != 0; mask &= mask - 1) {
     const int phase = lowest(mask);
     const bool due = shed_due_seen_ && now.cycle <= shed_due_ + kDrainWindowCycles;

@@ -55,6 +55,7 @@ class ShedWatch {
   uint64_t add_since_ = 0;
   bool add_waiting_ = false;
   uint32_t phase_en_before_ = 0xFF;
+  uint32_t phase_en_joining_ = 0;
   uint64_t phase_en_change_ = 0;
 };
 
