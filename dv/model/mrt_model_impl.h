@@ -15,6 +15,7 @@
 #include "mrt_model.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
+#include "mrt_shed.h"
 #include "mrt_ton.h"
 
 namespace mrt {
@@ -107,6 +108,7 @@ class Model : public ReferenceModel {
     Check cal_status{"cal_status"};
     Check parameters{"parameters"};
     Check cause_log{"cause_log"};
+    Check shed_decision{"shed_decision"};
   };
 
   ModelOptions options_;
@@ -255,6 +257,16 @@ class Model : public ReferenceModel {
   double spacing_mean_ = 0.0;
   bool after_burst_ = false;
   uint64_t last_loud_sample_ = 0;
+  uint64_t enable_change_ = 0;
+  struct PendingSpacing {
+    uint64_t start = 0;
+    bool good = true;
+    std::string detail;
+  };
+  std::deque<PendingSpacing> pending_spacing_;
+  void resolve_spacing(uint64_t cycle, bool final);
+  ShedWatch shed_watch_;
+  bool tick_now_ = false;
   int spacing_count_ = 0;
 
   void progress(const std::string& text);
