@@ -89,11 +89,14 @@ module mrt_cal
   logic       [ NumBuilt-1:0]             ctrl_startup;
   logic       [ NumBuilt-1:0]             ctrl_command;
   logic       [NumPhases-1:0]             ctrl_skip;
-  logic       [NumPhases-1:0]             ctrl_shed_pending_q;
-  logic       [NumPhases-1:0]             ctrl_shed_go;
+  logic       [NumPhases-1:0]             ctrl_in_rotation;
+  logic       [NumPhases-1:0]             ctrl_recal_pending_q;
+  logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
+  logic       [ NumBuilt-1:0]             ctrl_answer_wait_q;
+  logic       [NumPhases-1:0]             ctrl_line_taken;
 
   // Results and table
   logic       [ NumLines-1:0]             line_busy;
@@ -188,7 +191,7 @@ module mrt_cal
         .abort_keep_i(table_passed[phase]),
         .delta_up_i  (phase_delta_up[phase]),
         .delta_down_i(phase_delta_down[phase]),
-        .active_i    (seq_out_i.active[phase]),
+        .active_i    (ctrl_in_rotation[phase]),
         .fine_i      (fault_ctrl_i.fine_mode[phase]),
         .start_i     (seq_out_i.start[phase]),
         .busy_i      (ontime_out_i.busy[phase]),
@@ -286,9 +289,9 @@ module mrt_cal
     end
   end
 
-  // Start the lines of a command, skipping active phases
+  // Start the lines of a command, skipping phases that run in fine mode
   assign ctrl_skip    = {NumPhases{cmd_i.cal_start}} & cmd_i.cal_mask[NumPhases-1:0] &
-      seq_out_i.active;
+      ctrl_in_rotation & fault_ctrl_i.fine_mode;
   assign ctrl_command = {NumBuilt{cmd_i.cal_start}} & cmd_i.cal_mask[NumBuilt-1:0] &
       ~NumBuilt'(ctrl_skip);
 
@@ -300,23 +303,53 @@ module mrt_cal
     end
   end
 
-  // Recalibrate a shed phase after its last pulse, unless it is added first
-  assign ctrl_shed_go = ctrl_shed_pending_q & ~seq_out_i.add & ~seq_out_i.active &
-      ~ontime_out_i.busy & ~seq_out_i.start;
+  // Find the phases in rotation
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_rotation
+    assign ctrl_in_rotation[phase] = seq_out_i.active[phase] ||
+        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
+  end
+
+  // Recalibrate a phase taken out of rotation once it is idle
+  // The request waits for the phase to leave rotation with no pulse, and an
+  // attempt already in progress or awaiting its answer stands for it.
+  assign ctrl_recal_go = ctrl_recal_pending_q & ~seq_out_i.add & ~ctrl_in_rotation &
+      ~ontime_out_i.busy & ~seq_out_i.start & ~ctrl_line_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_shed_pending_q <= '0;
+      ctrl_recal_pending_q <= '0;
     end else begin
-      ctrl_shed_pending_q <= (ctrl_shed_pending_q | seq_out_i.shed) & ~seq_out_i.add & ~ctrl_shed_go;
+      ctrl_recal_pending_q <= (ctrl_recal_pending_q | seq_out_i.recal) & ~seq_out_i.add &
+          ~ctrl_recal_go & ~ctrl_line_taken;
     end
   end
 
+  // Hold new starts off a line whose failed attempt awaits its answer
+  // A start there would reset the retry count behind the fault manager's back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_answer_wait_q <= '0;
+    end else begin
+      for (int line = 0; line < NumBuilt; line++) begin
+        if ((result_valid[line] && (result_cause[line] != CAUSE_NONE)) ||
+            fault_cal_i.retry[line] || fault_cal_i.give_up[line]) begin
+          ctrl_answer_wait_q[line] <= result_valid[line] && (result_cause[line] != CAUSE_NONE);
+        end
+      end
+    end
+  end
+
+  assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0];
+
   // Issue starts, retries and aborts
-  assign sar_start = ctrl_startup | ctrl_command | NumBuilt'(ctrl_shed_go);
+  // Only a phase that returns in fine mode aborts its attempt. A coarse-only
+  // phase returns at once and its attempt runs on with its retry count.
+  assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
+      NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q;
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = fault_cal_i.retry[NumBuilt-1:0] & ~sar_busy & ~sar_start;
-  assign ctrl_abort = seq_out_i.add & sar_busy[NumPhases-1:0] & ~sar_result_valid[NumPhases-1:0];
+  assign ctrl_abort = seq_out_i.add & sar_busy[NumPhases-1:0] &
+      ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
   assign sar_abort = NumBuilt'(ctrl_abort);
 
   // Widen the line vectors to every line

@@ -55,21 +55,35 @@ module mrt_cal_handoff
   logic                     apply_down;
   logic                     apply_move;
   logic                     trim_written;
+  logic                     placed_q;
+  logic                     return_slot;
+
+  // Note whether the phase has started since it entered rotation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= 1'b0;
+    end else if (start_i || !active_i) begin
+      placed_q <= active_i;
+    end
+  end
 
   // Find the cycles in which the line may change
   // A start in this cycle sets the pulse flop at the next edge, so it blocks
-  // a change just like a pulse in progress.
+  // a change just like a pulse in progress. A phase back in rotation that has
+  // not started yet waits for its ready line, so its restore and deltas may
+  // land before its first start.
   assign line_quiet = !busy_i && !start_i;
   assign write_allowed = line_quiet && (!active_i || !fine_i);
   assign delta_slot = !start_i && (done_i || (!active_i && !busy_i));
+  assign return_slot = line_quiet && !placed_q;
 
   // Pick one change per cycle: attempt code, restore, then one queued LSB
   assign sar_write = sar_req_i && (trim_q != sar_code_i) && write_allowed;
-  assign restore_write = !sar_req_i && restore_pending_q && write_allowed;
+  assign restore_write = !sar_req_i && restore_pending_q && (write_allowed || return_slot);
   assign queue_up = !queue_q[QueueW-1] && (queue_q != '0);
   assign queue_down = queue_q[QueueW-1];
-  assign apply_up = !sar_req_i && !restore_pending_q && delta_slot && queue_up;
-  assign apply_down = !sar_req_i && !restore_pending_q && delta_slot && queue_down;
+  assign apply_up = !sar_req_i && !restore_pending_q && (delta_slot || return_slot) && queue_up;
+  assign apply_down = !sar_req_i && !restore_pending_q && (delta_slot || return_slot) && queue_down;
   assign apply_move = (apply_up && (trim_q != TrimTop)) || (apply_down && (trim_q != TrimBottom));
 
   always_comb begin

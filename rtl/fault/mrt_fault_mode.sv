@@ -8,6 +8,7 @@ module mrt_fault_mode
     input  logic       [ NumLines-1:0]              result_valid_i,
     input  cause_e     [ NumLines-1:0]              result_cause_i,
     input  logic       [NumPhases-1:0]              ready_i,
+    input  logic       [NumPhases-1:0]              busy_i,
     input  logic       [NumPhases-1:0]              done_i,
     input  logic       [NumPhases-1:0]              bad_missing_i,
     input  logic       [NumPhases-1:0]              bad_early_i,
@@ -75,6 +76,7 @@ module mrt_fault_mode
   // Freeze tracking from a replica give-up to its next pass
   logic track_freeze_q;
   logic track_freeze_en;
+  logic [NumPhases-1:0] recover_q;
   assign track_freeze_en = give_up_d[ReplicaLine] || attempt_pass[ReplicaLine];
 
   // Follow each phase through its runs of bad pulses
@@ -110,7 +112,9 @@ module mrt_fault_mode
   end
 
   // Move each phase between coarse-only and fine mode
-  // A pass arms fine mode, which takes effect once the line reports ready.
+  // A pass arms fine mode, which takes effect once the line reports ready and
+  // the phase has no pulse in progress, so a switching phase changes at a
+  // pulse-done.
   timing_mode_e [NumPhases-1:0] mode_q;
   timing_mode_e [NumPhases-1:0] mode_d;
   logic         [NumPhases-1:0] mode_en;
@@ -129,7 +133,7 @@ module mrt_fault_mode
         mode_d[p]        = MODE_COARSE;
         fine_armed_en[p] = 1'b1;
         fine_armed_d[p]  = 1'b0;
-      end else if ((attempt_pass[p] || fine_armed_q[p]) && ready_i[p]) begin
+      end else if ((attempt_pass[p] || fine_armed_q[p]) && ready_i[p] && !busy_i[p]) begin
         mode_en[p]       = 1'b1;
         mode_d[p]        = MODE_FINE;
         fine_armed_en[p] = 1'b1;
@@ -149,6 +153,7 @@ module mrt_fault_mode
       give_up_q      <= '0;
       track_freeze_q <= 1'b0;
       fine_armed_q   <= '0;
+      recover_q      <= '0;
       for (int p = 0; p < NumPhases; p++) begin
         bad_run_q[p] <= RUN_CLEAN;
         mode_q[p]    <= MODE_COARSE;
@@ -156,6 +161,7 @@ module mrt_fault_mode
     end else begin
       retry_q   <= retry_d;
       give_up_q <= give_up_d;
+      recover_q <= bad_second;
       if (track_freeze_en) begin
         track_freeze_q <= give_up_d[ReplicaLine];
       end
@@ -179,7 +185,7 @@ module mrt_fault_mode
   end
 
   // Drive the outputs
-  assign fault_cal_o.recover      = '0;
+  assign fault_cal_o.recover      = recover_q;
   assign fault_cal_o.retry        = retry_q;
   assign fault_cal_o.give_up      = give_up_q;
   assign fault_cal_o.track_freeze = track_freeze_q;
