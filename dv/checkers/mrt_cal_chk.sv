@@ -27,12 +27,14 @@ module mrt_cal_chk
 
   localparam int unsigned DevW = CountW + 2;
 
-  cal_entry_t [NumLines-1:0] chk_entry;
-  logic       [NumLines-1:0] chk_busy_prev_q;
-  logic                      chk_track_prev_q;
-  logic                      chk_finished_q;
-  logic       [NumLines-1:0] chk_fell;
-  logic       [NumLines-1:0] chk_bracket;
+  cal_entry_t [ NumLines-1:0] chk_entry;
+  logic       [ NumLines-1:0] chk_busy_prev_q;
+  logic                       chk_track_prev_q;
+  logic                       chk_finished_q;
+  logic       [ NumLines-1:0] chk_fell;
+  logic       [ NumLines-1:0] chk_bracket;
+  logic       [NumPhases-1:0] chk_rotation;
+  logic       [NumPhases-1:0] chk_placed_q;
 
   // Unpack the table
   for (genvar line = 0; line < NumLines; line++) begin : g_entry
@@ -71,11 +73,29 @@ module mrt_cal_chk
     end
   end
 
+  // Follow each phase into rotation and to its first start there
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_rotation
+    assign chk_rotation[phase] = seq_out_i.active[phase] ||
+        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chk_placed_q[phase] <= 1'b0;
+      end else if (!chk_rotation[phase]) begin
+        chk_placed_q[phase] <= 1'b0;
+      end else if (seq_out_i.start[phase]) begin
+        chk_placed_q[phase] <= 1'b1;
+      end
+    end
+  end
+
   // Check the phase trims
+  // A phase back in rotation may take its restored trim and queued deltas
+  // before its first start, so the one-LSB rule holds from that start.
   for (genvar phase = 0; phase < NumPhases; phase++) begin : g_phase
     trim_one_lsb_in_fine :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (fault_ctrl_i.fine_mode[phase] && seq_out_i.active[phase]) |=>
+        (fault_ctrl_i.fine_mode[phase] && chk_rotation[phase] && chk_placed_q[phase]) |=>
         ((dl_trim_o[phase] == $past(
         dl_trim_o[phase]
     )) || (dl_trim_o[phase] == $past(
@@ -92,6 +112,14 @@ module mrt_cal_chk
         dl_trim_o[phase]
     )))
     else $error("phase %0d: trim changed between start and pulse-done", phase);
+
+    no_sar_write_in_rotation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (cal_status_o.busy[phase] && fault_ctrl_i.fine_mode[phase] && chk_rotation[phase]) |=>
+        (dl_trim_o[phase] == $past(
+        dl_trim_o[phase]
+    )))
+    else $error("phase %0d: attempt wrote the trim of a fine-mode phase in rotation", phase);
 
     ready_ring_off :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,33 +40,37 @@ module mrt_cal_sar_chk
   localparam logic signed [DevW-1:0] DevZero = '0;
   localparam logic [3:0] WindowBound = 4'd11;
   localparam logic [6:0] GapMin = 7'd16;
+  // A switching coarse-only phase takes a code only between its pulses, so
+  // the line may wait for the longest pulse (C of 511 plus four edges).
+  localparam int unsigned LineWaitW = CoarseW + 1;
+  localparam logic [LineWaitW-1:0] LineWaitLimit = LineWaitW'((1 << CoarseW) + 4);
 
-  logic                                launch;
-  logic                                pass;
-  logic        [      1:0]             results_q;
-  logic        [      3:0]             windows_q;
-  logic                                window_open_q;
-  logic        [      6:0]             gap_q;
-  logic                                health_run_q;
-  logic        [      1:0]             line_wait_q;
+  logic                                    launch;
+  logic                                    pass;
+  logic        [          1:0]             results_q;
+  logic        [          3:0]             windows_q;
+  logic                                    window_open_q;
+  logic        [          6:0]             gap_q;
+  logic                                    health_run_q;
+  logic        [LineWaitW-1:0]             line_wait_q;
 
   // Window record, index 0 the newest
-  logic                                win_code_held_q;
-  logic        [TrimW-1:0]             win_code_q;
-  logic        [      2:0]             hist_valid_q;
-  logic        [      2:0]             hist_held_q;
-  logic        [      2:0][ TrimW-1:0] hist_code_q;
-  logic        [      2:0][CountW-1:0] hist_count_q;
+  logic                                    win_code_held_q;
+  logic        [    TrimW-1:0]             win_code_q;
+  logic        [          2:0]             hist_valid_q;
+  logic        [          2:0]             hist_held_q;
+  logic        [          2:0][ TrimW-1:0] hist_code_q;
+  logic        [          2:0][CountW-1:0] hist_count_q;
 
-  logic        [TrimW-1:0]             pass_k;
-  logic signed [ DevW-1:0]             pass_dev_k;
-  logic signed [ DevW-1:0]             pass_dev_k1;
-  logic signed [ DevW-1:0]             pass_dev_again;
-  logic        [ DevW-1:0]             pass_dist_k;
-  logic        [ DevW-1:0]             pass_dist_k1;
-  logic        [ DevW-1:0]             pass_dist_again;
-  logic        [TrimW-1:0]             pass_nearer;
-  logic        [ DevW-1:0]             pass_dist_final;
+  logic        [    TrimW-1:0]             pass_k;
+  logic signed [     DevW-1:0]             pass_dev_k;
+  logic signed [     DevW-1:0]             pass_dev_k1;
+  logic signed [     DevW-1:0]             pass_dev_again;
+  logic        [     DevW-1:0]             pass_dist_k;
+  logic        [     DevW-1:0]             pass_dist_k1;
+  logic        [     DevW-1:0]             pass_dist_again;
+  logic        [    TrimW-1:0]             pass_nearer;
+  logic        [     DevW-1:0]             pass_dist_final;
 
   assign launch = (start_i || retry_i) && !busy_o;
   assign pass   = result_valid_o && (result_cause_o == CAUSE_NONE);
@@ -288,8 +292,8 @@ module mrt_cal_sar_chk
 
   env_line_takes_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (trim_req_o && (trim_i != trim_code_o)) |-> (line_wait_q <= 2'd1))
-  else $error("line took more than two cycles to follow the requested code");
+      (trim_req_o && (trim_i != trim_code_o)) |-> (line_wait_q <= LineWaitLimit))
+  else $error("line took more than the longest pulse to follow the requested code");
 
 endmodule
 
@@ -326,6 +330,7 @@ module mrt_cal_handoff_chk
   logic signed [ SumW-1:0] sum_next;
   logic                    fine_active_q;
   logic        [TrimW-1:0] trim_prev_q;
+  logic                    placed_q;
 
   // Sum the queued deltas from each pass, and stop checking once the sum
   // leaves the rails, where the unit clips
@@ -349,15 +354,26 @@ module mrt_cal_handoff_chk
     end
   end
 
+  // Note a start since the phase entered rotation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= 1'b0;
+    end else if (start_i || !active_i) begin
+      placed_q <= active_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    fine_active_q <= fine_i && active_i;
+    fine_active_q <= fine_i && active_i && placed_q;
     trim_prev_q   <= trim_o;
   end
 
   // Check the line
+  // A phase back in rotation takes its restore and deltas before its first
+  // start, so the one-LSB rule holds from that start.
   fine_one_lsb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (fine_i && active_i) |=> ((trim_o == $past(
+      (fine_i && active_i && placed_q) |=> ((trim_o == $past(
       trim_o
   )) || ({1'b0, trim_o} == {1'b0, $past(
       trim_o

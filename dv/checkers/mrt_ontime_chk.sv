@@ -109,6 +109,10 @@ module mrt_ontime_chk
   assert property (launch_i |-> fine_i && model_fine_q)
   else $error("launch in coarse-only mode");
 
+  launch_coarse_never_a :
+  assert property (launch_i |-> fine_mode_i)
+  else $error("launch while the phase is in coarse-only mode");
+
   launch_window_a :
   assert property (launch_i |-> model_busy_q && model_age_q >= model_launch_age &&
                    model_age_q < model_clear_age)

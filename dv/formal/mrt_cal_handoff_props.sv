@@ -33,6 +33,7 @@ module mrt_cal_handoff_props
   logic                    env_start_prev_q;
   logic                    env_end_prev_q;
   logic                    env_req_prev_q;
+  logic                    env_placed_q;
   logic                    done;
 
   // Observers
@@ -77,7 +78,8 @@ module mrt_cal_handoff_props
     init_q <= 1'b0;
   end
 
-  // Keep the table's pass flag and the pulse of the previous cycle
+  // Keep the table's pass flag, the pulse of the previous cycle and whether
+  // the phase has started since it entered rotation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       env_passed_q     <= 1'b0;
@@ -85,7 +87,11 @@ module mrt_cal_handoff_props
       env_start_prev_q <= 1'b0;
       env_end_prev_q   <= 1'b0;
       env_req_prev_q   <= 1'b0;
+      env_placed_q     <= 1'b0;
     end else begin
+      if (start_i || !active_i) begin
+        env_placed_q <= active_i;
+      end
       if (pass_i || fail_i) begin
         env_passed_q <= pass_i;
       end
@@ -171,7 +177,7 @@ module mrt_cal_handoff_props
     end else begin
       obs_live_q          <= 1'b1;
       obs_trim_prev_q     <= trim;
-      obs_fine_active_q   <= fine_i && active_i;
+      obs_fine_active_q   <= fine_i && active_i && env_placed_q;
       obs_in_pulse_q      <= start_i || busy_i;
       obs_sar_req_q       <= sar_req_i;
       obs_write_allowed_q <= !active_i || (!fine_i && !busy_i && !start_i);
@@ -205,6 +211,7 @@ module mrt_cal_handoff_props
       lemma_sum_follows_pass : assert (sum_valid_q == env_passed_q);
       lemma_sum_split :
       assert (!sum_valid_q || (sum_q == signed'(SumW'(u_handoff.good_trim_q)) + u_handoff.queue_q));
+      lemma_placed : assert (env_placed_q == u_handoff.placed_q);
       lemma_line_at_good :
       assert (!sum_valid_q || (trim == u_handoff.good_trim_q) || u_handoff.restore_pending_q ||
               env_req_prev_q);
