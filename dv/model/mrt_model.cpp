@@ -332,9 +332,12 @@ void Model::observe_trims(const PortSample& now) {
     }
     ring_before_[line] = ring ? 1 : 0;
 
-    // A fine-mode phase moves its trim one code at a time
+    // A fine-mode phase moves its trim one code at a time. A phase put in
+    // coarse-only mode by two bad pulses is no longer in fine mode, and its
+    // recovery attempt may write the line between its pulses.
     const uint32_t trim = now.trim[line];
-    if (trim != trim_before_[line] && line < kNumPhases && phase_fine_[line] && bit(now.ps_en, line) && !ring) {
+    if (trim != trim_before_[line] && line < kNumPhases && phase_fine_[line] && !demoted_[line] &&
+        bit(now.ps_en, line) && !ring) {
       const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
       checks_.trim_step.score(std::abs(step) <= 1, format("line %d fine: trim %u -> %u in cycle %llu", line,
                                                           trim_before_[line], trim, ull(cycle)));

@@ -517,6 +517,36 @@ int run_fault(const SimOptions& options) {
             misses.push_back(std::string("no ") + (fault.stuck_high ? "early" : "missing") +
                              " end-of-pulse cause logged for the phase");
           }
+
+          // The fallback starts an attempt on the line: a lasting stop gives
+          // up as a stopped ring, one that ends lets the attempt pass and the
+          // phase return to fine mode
+          if (fault.kind == FaultSpec::Kind::kRingStop && seen != 0) {
+            const LogEntry* stopped = first_entry(kCauseRingStopped, -1);
+            const LogEntry* gave_up = nullptr;
+            for (const auto& entry : entries) {
+              if (entry.source == kSourceLine && entry.action == kActionCoarseOnly) gave_up = &entry;
+            }
+            const uint32_t passed_bit = session.field_of(table_name, "PASSED", table);
+            if (fault.duration_s > 0.0) {
+              const uint64_t stop_end = inject + to_ps(fault.duration_s);
+              const uint64_t back = first_fine_pulse(session, line, stop_end);
+              if (back == 0) misses.push_back("the phase did not return to fine mode after the stop ended");
+              if (gave_up) misses.push_back("the line gave up although the stop ended");
+              if (passed_bit != 1) misses.push_back("CAL_TABLE does not show a pass after the stop ended");
+              report.out() << format("%s: stop ended at %.3f us, first fine pulse again at %s\n", name.c_str(),
+                                     ps_to_us(stop_end),
+                                     back ? format("%.3f us", ps_to_us(back)).c_str() : "never");
+            } else {
+              if (!stopped) misses.push_back("no ring-stopped cause logged for the line after the fallback");
+              if (!gave_up || gave_up->cause != kCauseRingStopped) {
+                misses.push_back("the line did not give up as a stopped ring");
+              }
+              if (first_fine_pulse(session, line, seen) != 0) {
+                misses.push_back("the phase switched in fine mode again on the stopped line");
+              }
+            }
+          }
           report.check(name + " fallback", misses.empty(),
                        seen ? format("left fine mode %.3f us after the stop took effect at %.3f us (PHASE_STATE %s, "
                                      "first coarse pulse %s), budget 3 periods = %.3f us",

@@ -85,6 +85,7 @@ void LineDriver::add_fault(const FaultSpec& fault) {
       stop_fault_ = true;
       stop_high_ = fault.stuck_high;
       stop_at_ps_ = at_ps;
+      if (fault.duration_s > 0.0) stop_end_ps_ = at_ps + round_ps(fault.duration_s * 1e12);
       break;
     case FaultSpec::Kind::kRunaway:
       runaway_fault_ = true;
@@ -151,6 +152,7 @@ uint64_t LineDriver::next_event_ps() const {
   if (running_) next = std::min(next, next_toggle_ps_);
   if (!pulse_events_.empty()) next = std::min(next, pulse_events_.front().time_ps);
   if (stop_fault_ && !stuck_active_) next = std::min(next, stop_at_ps_);
+  if (stop_fault_ && stuck_active_) next = std::min(next, stop_end_ps_);
   next = std::min(next, next_glitch_ps());
   if (glitch_persistent_ && glitch_next_ >= glitch_times_.size() && glitch_start_ps_ != kNever &&
       glitch_restore_ps_ == kNever) {
@@ -160,8 +162,12 @@ uint64_t LineDriver::next_event_ps() const {
 }
 
 void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
-  // Stuck fault takes over both outputs
+  // Stuck fault takes over both outputs until it ends, if it does
   if (stop_fault_ && !stuck_active_ && now_ps >= stop_at_ps_) stuck_active_ = true;
+  if (stop_fault_ && stuck_active_ && now_ps >= stop_end_ps_) {
+    stuck_active_ = false;
+    stop_fault_ = false;
+  }
 
   // Pulse path
   while (!pulse_events_.empty() && pulse_events_.front().time_ps <= now_ps) {
@@ -215,6 +221,7 @@ void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
 
 double LineDriver::fault_delay_ps(uint64_t launch_ps, double delay_ps) const {
   if (!stop_fault_ || static_cast<double>(stop_at_ps_) > static_cast<double>(launch_ps) + delay_ps) return delay_ps;
+  if (launch_ps >= stop_end_ps_) return delay_ps;
   if (!stop_high_) return std::numeric_limits<double>::infinity();
   return stop_at_ps_ > launch_ps ? static_cast<double>(stop_at_ps_ - launch_ps) : 0.0;
 }

@@ -122,6 +122,7 @@ class LineDriver {
   bool stop_fault_ = false;
   bool stop_high_ = false;
   uint64_t stop_at_ps_ = kNever;
+  uint64_t stop_end_ps_ = kNever;
   bool stuck_active_ = false;
 
   bool runaway_fault_ = false;

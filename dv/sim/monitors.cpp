@@ -49,7 +49,11 @@ void PulseMonitor::on_pwm(int phase, bool rising, uint64_t time_ps, uint64_t edg
     record.done_edge = edge + kPulseDoneEdges;
     record.done_known = true;
   }
-  fine_[phase] = record.launched;
+  // A launched pulse that ends on the clock had no end of pulse in time (or
+  // one before its launch), and the second in a row puts the phase in
+  // coarse-only mode
+  if (record.launched) bad_run_[phase] = record.fall_on_clock ? bad_run_[phase] + 1 : 0;
+  fine_[phase] = record.launched && bad_run_[phase] < kBadRunToCoarse;
   open_[phase] = -1;
 }
 

@@ -14,6 +14,7 @@ namespace mrt::sim {
 constexpr uint64_t kClockPeriodPs = 2500;
 constexpr uint64_t kHalfPeriodPs = 1250;
 constexpr uint64_t kPulseDoneEdges = 4;
+constexpr int kBadRunToCoarse = 2;
 
 inline double ps_to_us(uint64_t time_ps) { return static_cast<double>(time_ps) * 1e-6; }
 
@@ -79,6 +80,7 @@ class PulseMonitor {
   std::array<int, kNumPhases> open_{-1, -1, -1, -1, -1, -1, -1, -1};
   std::array<int, kNumPhases> last_{-1, -1, -1, -1, -1, -1, -1, -1};
   std::array<bool, kNumPhases> fine_{};
+  std::array<int, kNumPhases> bad_run_{};
   std::array<bool, kNumLines> ring_on_{};
   std::array<bool, kNumLines> ring_since_pulse_{};
   std::vector<TrimChange> trim_changes_;

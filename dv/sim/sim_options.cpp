@@ -149,6 +149,9 @@ FaultSpec parse_fault(const std::string& text) {
       fault.stuck_high = true;
     } else if (item == "low") {
       fault.stuck_high = false;
+    } else if (item.rfind("for=", 0) == 0) {
+      fault.duration_s = parse_time(item.substr(4));
+      if (fault.duration_s <= 0.0) throw std::runtime_error("fault duration must be positive in '" + text + "'");
     } else if (item == "persistent") {
       fault.persistent = true;
     } else if (item.rfind("code=", 0) == 0) {

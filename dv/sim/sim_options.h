@@ -15,6 +15,7 @@ struct FaultSpec {
   bool has_time = false;
   double time_s = 0.0;
   bool stuck_high = false;
+  double duration_s = 0.0;
   int code = 32;
   bool persistent = false;
   std::string text;
