@@ -940,19 +940,98 @@ detection:
        or at 0 or 63
 
 A failed attempt is answered by the fault manager with retry or give-up
-within 8 cycles. A retry starts a new attempt at once. After three retries
-(four failed attempts in a row) the line gives up, and its retry count
-starts again from 0 for a later attempt: a phase line stays in
+within 8 cycles. A retry starts a new attempt at once, and a stopped or
+runaway ring therefore uses up its retries within a few microseconds. After
+three retries (four failed attempts in a row) the line gives up, and its
+retry count starts again from 0 for a later attempt: a phase line stays in
 coarse-only mode until it next passes, and the replica freezes tracking.
+While a failed attempt waits for its answer the line takes no new start, so
+the retry count is never reset behind the fault manager.
+
+Attempt starts
+~~~~~~~~~~~~~~
+
+An attempt starts on a line for any of the reasons below. A start that finds
+the line calibrating, or waiting for the answer to a failed attempt, has no
+effect, and the attempt in progress continues with its retry count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - When
+   * - Startup
+     - The rail is in CALIBRATE and the line (an enabled phase, or the
+       replica) has not yet been started since the rail left OFF.
+   * - Software
+     - CAL_CTRL is written with START set (see Software calibration).
+   * - Take-out
+     - The sequencer's recalibration strobe for the phase, once the phase is
+       out of rotation with no pulse in progress and no start. An add strobe
+       before that cancels the request.
+   * - Recovery
+     - The fault manager's recovery strobe at a bad-pulse fallback (see
+       Recovery of a degraded phase).
+   * - Retry
+     - The fault manager's answer to a failed attempt.
+
+A phase is *in rotation* while it is active or its take-out state is in
+rotation or draining. A line that gave up is calibrated again when its phase
+is next taken out.
 
 Timing mode
 ~~~~~~~~~~~
 
-Every phase starts in coarse-only mode. A phase enters fine mode when an
-attempt on its line passes, and its ring is off. It returns to coarse-only
-mode at its first failed attempt, at give-up, and at its second bad pulse in
-a row. Only a passing attempt restores fine mode. The mode is latched at each
-start, so a change never affects a pulse in progress.
+Every phase starts in coarse-only mode. After an attempt on its line passes,
+the phase enters fine mode at the first edge that follows a cycle in which
+its line is ready and the phase is not busy. A phase out of rotation
+therefore changes at once, and a switching phase at the pulse-done after the
+pass. It returns to coarse-only mode at its first failed attempt, at give-up,
+and at its second bad pulse in a row. Only a passing attempt restores fine
+mode. The mode is latched at each start, so a change never affects a pulse in
+progress, and a phase in coarse-only mode never raises ``dl_launch_o``.
+
+Recovery of a degraded phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bad-pulse fallback (see Bad pulses) puts the phase in coarse-only mode and
+starts an attempt on its line in the next cycle. The phase keeps switching
+in coarse-only mode while its ring runs, because a coarse-only phase never
+launches its line. Trial codes are written only between its pulses. The
+attempt reports its own cause, so a line that has stopped fails its health
+check as a stopped ring (cause 1) and one that runs away as a runaway ring
+(cause 2), and the usual retries follow. A pass returns the phase to fine
+mode at a pulse-done, as given under Timing mode. After the third failed
+retry the phase stays in coarse-only mode until the rail is restarted, you
+calibrate the line through CAL_CTRL, or the phase is taken out and
+recalibrated.
+
+A line that stops for good while its phase runs in fine mode therefore
+leaves these entries in the cause log, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Cause
+     - Action
+     - Repeats
+   * - phase
+     - 7 (end-of-pulse missing), or 8 when the line is stuck high
+     - logged
+     - 1
+   * - phase
+     - 7, or 8
+     - coarse-only
+     - 2
+   * - line
+     - 1 (ring stopped)
+     - retry
+     - 1, 2 and 3, one entry each
+   * - line
+     - 1 (ring stopped)
+     - coarse-only
+     - 4
 
 Replica tracking
 ~~~~~~~~~~~~~~~~
@@ -963,38 +1042,67 @@ GLITCH_TOL, a measurement glitch is raised against the replica and nothing is
 queued. If they agree and both are more than TRACK_THRESHOLD from the target
 on the same side, the replica code steps by one towards the target (a count
 above the target raises the code) and the same one-LSB delta is queued for
-every phase that is calibrated and in fine mode, shed or not. The first
-window after a step has no partner at its code. A drift past DRIFT_BOUND, or
-a code on a rail, raises replica drift.
+every phase whose last attempt passed and that is in fine mode, in rotation
+or not, whether it was shed or its PHASE_EN bit cleared. The first window
+after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
+on a rail, raises replica drift.
 
 Trim hand-off
 ~~~~~~~~~~~~~
 
-Queued deltas are applied one LSB at a time per phase, only in the cycle after
-that phase's pulse-done strobe, or in any cycle while the phase is not active.
-SAR trial codes and results are written to a phase line only while the phase
-is not active, or in coarse-only mode with no pulse in progress. For every
-phase in fine mode the trim therefore changes by at most one LSB at a time
-and never between a start and its pulse-done. A phase's line is *ready* when
-its ring is off, its synchronized end of pulse is low and it has no queued
-delta. Readiness gates only the return of a shed phase to rotation. An active
-phase is picked whatever its line does, because a coarse-only phase never
-launches its line and a fine-mode phase applies its deltas after its own
-pulses.
+A queued delta is applied one LSB at a time, and only while the phase has no
+pulse in progress and no start in that cycle:
 
-A shed phase is recalibrated once its last pulse is done. If it is added back
-first, the attempt is aborted without a cause or a retry and the ring is
-stopped. If no attempt has failed since its last pass, the phase returns in
-fine mode with its last good trim plus the deltas queued since that pass.
-Otherwise it returns in coarse-only mode.
+* in the cycle after the phase's pulse-done strobe;
+* in any cycle while the phase is out of rotation;
+* in any cycle after the phase entered rotation and before its first start
+  there.
+
+A phase that is calibrating applies no delta. Its queue is kept, emptied when
+the attempt passes or fails, and applied after an abort. SAR trial codes and
+results are written to a phase line only while the phase has no pulse in
+progress and no start, and is out of rotation or in coarse-only mode. For a
+phase in rotation in fine mode the trim therefore changes by at most one LSB
+at a time from its first start, never between a start and its pulse-done,
+and never by an attempt.
+
+A phase's line is *ready* when its ring is off, its synchronized end of
+pulse is low, it has no queued delta and no trim write is waiting. Readiness
+gates only the return to rotation of a phase in fine mode. A phase in
+coarse-only mode is picked whatever its line does, because it never
+launches its line, and a fine-mode phase in rotation applies its deltas after
+its own pulses.
+
+Take-out and return
+~~~~~~~~~~~~~~~~~~~
+
+A phase taken out of rotation, by a shed or a cleared PHASE_EN bit, is
+recalibrated once its last pulse is done (see Attempt starts). If it is added
+back while the attempt runs, the outcome depends on its mode at the add
+strobe:
+
+* In fine mode (its last attempt passed and none has failed since), the
+  attempt is aborted without a cause or a retry and the ring is stopped. The
+  phase returns with its last good trim plus every delta queued since that
+  pass, applied before its first start.
+* In coarse-only mode, the phase returns at once and its attempt continues in
+  the background with its retry count. A pass then returns it to fine mode.
+
+An attempt whose result is reported in the cycle of the add strobe is not
+aborted, and its result stands.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
 Writing CAL_CTRL with START set starts an attempt on each line in PHASES.
-With the rail in OFF every masked line is calibrated. With the rail on,
-masked phases that are active are skipped and shown in CAL_STATUS.SKIPPED,
-and the rest are calibrated. A line already calibrating is left alone.
+With the rail in OFF every masked line is calibrated. With the rail on, a
+masked phase that is in rotation and in fine mode is skipped and shown in
+CAL_STATUS.SKIPPED. Every other masked line is calibrated: a phase in
+coarse-only mode calibrates in the background while it switches, like a
+retry, and returns to fine mode if the attempt passes. A line already
+calibrating is left alone. SKIPPED shows the phases skipped by the last
+START write.
+
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
 or given up. STATUS.CAL_DONE shows instead that the startup calibration of the
@@ -1064,7 +1172,9 @@ Bad pulses
 The first bad pulse of a phase is logged with cause 7 (missing) or 8 (early),
 action logged and repeat count 1. A second bad pulse in a row puts the phase
 in coarse-only mode and is logged with action coarse-only and repeat count 2.
-A good pulse ends the run.
+A good pulse ends the run. The fallback also starts an attempt on the phase's
+line, whose causes are logged as line entries (see Recovery of a degraded
+phase).
 
 Protection
 ~~~~~~~~~~
@@ -1127,8 +1237,13 @@ Requests that meet
      - Every cause is logged, in the order given under Cause log.
    * - A queued delta and a pulse start on one phase
      - The start wins and the delta waits for the next pulse-done.
-   * - CAL_CTRL.START on a line already calibrating
-     - The line's attempt continues.
+   * - CAL_CTRL.START, a recovery or a take-out recalibration on a line
+       already calibrating or waiting for the answer to a failed attempt
+     - The line's attempt, or its retry, continues with its retry count.
+   * - An add strobe and the result of the phase's attempt
+     - The result stands and the attempt is not aborted.
+   * - An add strobe and a waiting take-out recalibration
+     - The recalibration is cancelled.
    * - VID_TARGET write during a slew
      - The slew continues from the current code to the new target.
    * - TEL_PEAK_CLR and a new sample
