@@ -77,6 +77,21 @@ because the feature or the test is not built yet.
    * - Line stopped in operation, stuck low and stuck high, at 300 kHz and 1.5 MHz, fallback within three periods
      - ``top_fault_stop_*``, ``top_fault_stuck_high_*``
      - written
+   * - Lasting stop in operation: fallback, then ring stopped with three retries and a give-up
+     - ``top_fault_stop_*``
+     - written
+   * - Transient stop in operation: the recovery attempt passes and the phase returns to fine mode
+     - ``top_fault_stop_transient``
+     - written
+   * - CAL_CTRL with the rail on: fine-mode phases skipped, a coarse-only phase calibrated while it switches
+     - ``top_cal_rail_on``
+     - written
+   * - Add-back during a coarse-only phase's attempt, which continues and passes
+     - a shed and an add inside the attempt
+     - planned, needs the sequencer's take-out state
+   * - Phase taken out by PHASE_EN receives the tracking deltas
+     - drift run with a PHASE_EN bit cleared and set again
+     - planned, needs the sequencer's take-out state
    * - Stopped or runaway ring at startup out of retries within 50 us
      - ``top_fault_runaway_startup``
      - written
