@@ -8,7 +8,10 @@ operations meeting on the same state, errors and resets in mid-operation and
 mode changes among them, recomputed its budgets, and reported only the faults
 that they could show with a failing case. Each fault was fixed in the plan
 before the RTL was written. A second review of the corrected plan found five
-further cases (R11 to R15), which were fixed in the same way. The table below
+further cases (R11 to R15), which were fixed in the same way. Two rules were
+added after the first RTL (a bad-pulse fallback starts a background attempt,
+and PHASE_EN changes while the rail runs take the shed and add paths), and a
+review of them found R16 to R19. The table below
 gives each failing case, its severity, the fix and the test or run that covers
 it. A case whose test is not written yet says so.
 
@@ -159,3 +162,28 @@ it. A case whose test is not written yet says so.
        included, and applied before the phase is reported ready. After a
        passing recalibration only the deltas since that calibration count.
      - not written yet (a drift run with a phase held shed)
+   * - R16
+     - A single enabled phase whose line stops for a microsecond falls back,
+       and its background attempt turns the ring on. If the phase then needed
+       a ready line to be picked, nothing would switch for about 100 us.
+     - high
+     - A coarse-only phase never launches its line and stays pickable while
+       its ring runs. Only a phase in fine mode needs a ready line to return.
+     - ``top_fault_stop_transient``, and the launch assertion in the on-time
+       checker
+   * - R18
+     - A transient puts phase 7 in coarse-only mode and starts its attempt,
+       and the phase is shed and added back before the attempt ends. An abort
+       at the add leaves it coarse-only for good with no failed retry.
+     - medium
+     - Only a phase that returns in fine mode aborts its attempt. A coarse-only
+       phase returns at once and its attempt continues with its retry count.
+     - not written yet (an add-back inside a coarse-only phase's attempt)
+   * - R19
+     - PHASE_EN bit 6 is cleared during a drift run, the recalibration passes,
+       the replica steps five codes and the bit is set again. The phase
+       returns about 1.1 LSB off at tap 15.
+     - medium
+     - Every phase out of rotation with a passed trim receives the deltas,
+       however it was taken out.
+     - not written yet (a drift run with a PHASE_EN bit cleared and set)
