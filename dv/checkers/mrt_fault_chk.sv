@@ -135,6 +135,21 @@ module mrt_fault_chk
     end
   end
 
+  // Start a recovery only from a phase that has just left fine mode
+  for (genvar p = 0; p < NumPhases; p++) begin : g_phase
+    a_recover_coarse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        fault_cal_i.recover[p] |-> (!fault_ctrl_i.fine_mode[p] && $past(
+        fault_ctrl_i.fine_mode[p]
+    )))
+    else $error("phase %0d recovery strobe outside a fallback from fine mode", p);
+
+    a_recover_strobe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        fault_cal_i.recover[p] |=> !fault_cal_i.recover[p])
+    else $error("phase %0d recovery strobe longer than one cycle", p);
+  end
+
   for (genvar l = 0; l < NumLines; l++) begin : g_line
     logic failed;
     assign failed = cal_fault_i.result_valid[l] && (cal_fault_i.result_cause[l] != CAUSE_NONE);
