@@ -178,7 +178,7 @@ it. A case whose test is not written yet says so.
      - medium
      - Only a phase that returns in fine mode aborts its attempt. A coarse-only
        phase returns at once and its attempt continues with its retry count.
-     - not written yet (an add-back inside a coarse-only phase's attempt)
+     - ``top_addback_recovery``
    * - R19
      - PHASE_EN bit 6 is cleared during a drift run, the recalibration passes,
        the replica steps five codes and the bit is set again. The phase

@@ -87,8 +87,8 @@ because the feature or the test is not built yet.
      - ``top_cal_rail_on``
      - written
    * - Add-back during a coarse-only phase's attempt, which continues and passes
-     - a shed and an add inside the attempt
-     - planned, needs the sequencer's take-out state
+     - ``top_addback_recovery`` (PHASE_EN cleared and set); a shed and an add is planned
+     - written
    * - Phase taken out by PHASE_EN receives the tracking deltas
      - drift run with a PHASE_EN bit cleared and set again
      - planned, needs the sequencer's take-out state
