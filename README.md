@@ -48,8 +48,9 @@ at its ports and registers is specified in `doc/interface.rst`.
   bracket and distance limits, replica tracking and a trim hand-off of one
   LSB between pulses.
 - Fault manager with a 16-entry cause log, three retries, coarse-only
-  fallback, tracking freeze, and latch, shutdown or hiccup responses to
-  overvoltage, undervoltage, overcurrent and over-temperature.
+  fallback with a background recovery attempt on the line, tracking freeze,
+  and latch, shutdown or hiccup responses to overvoltage, undervoltage,
+  overcurrent and over-temperature.
 - Current sense with offset and gain correction, a sharing loop and
   telemetry.
 - APB4 registers with shadow groups applied at safe points, and a C header
@@ -145,10 +146,18 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   from the ports and STATUS reads and reports every resynchronization.
 - Not yet written: a per-phase overcurrent test with one phase held over its
   limit, a load step placed in each SAR step of a shed phase's recalibration,
-  a phase added back during a failed recalibration's retry, a drift run with a
-  phase held shed, shedding during a replica window, a VID ramp during
+  a drift run with a phase held shed or its PHASE_EN bit cleared and set, shedding during a replica window, a VID ramp during
   tracking, and a line model placed so that a boundary code sits within one
   count of the target.
+- A background attempt on a phase that switches in coarse-only mode takes
+  each trial code only between its pulses. A pulse longer than about 55
+  cycles that covers the start of a window's gap makes the SAR wait for the
+  next window, and with a switching period that divides the window period it
+  could do so on every window. No test reaches this, and the proof's window
+  bound does not cover it.
+- The bracket check has no margin for drift during an attempt (see Drift
+  during an attempt in the specification). The drift test logs one bracket
+  failure at startup, whose retry passes.
 - The calibration engine has no unit testbench of its own written from the
   specification. Its behaviour is tested at the top level and by the proofs
   only. Aborts of a
