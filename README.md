@@ -150,9 +150,8 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   tracking, and a line model placed so that a boundary code sits within one
   count of the target.
 - A background attempt on a phase that switches in coarse-only mode takes
-  each trial code only between its pulses. A pulse longer than about 55
-  cycles that covers the start of a window's gap makes the SAR wait for the
-  next window, and with a switching period that divides the window period it
+  each trial code only between its pulses. A pulse that still runs 55
+  cycles after a window's gap begins makes the SAR wait for the next window, and with a switching period that divides the window period it
   could do so on every window. No test reaches this, and the proof's window
   bound does not cover it.
 - The bracket check has no margin for drift during an attempt (see Drift
