@@ -1143,8 +1143,8 @@ effect, and the attempt in progress continues with its retry count.
    * - Retry
      - The fault manager's answer to a failed attempt.
 
-A phase is *in rotation* while it is active or its take-out state is in
-rotation or draining. A line that gave up is calibrated again when its phase
+A phase is *in rotation* while it is active (see Phase sequencer). A line
+that gave up is calibrated again when its phase
 is next taken out.
 
 Timing mode

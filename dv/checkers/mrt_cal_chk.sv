@@ -75,8 +75,7 @@ module mrt_cal_chk
 
   // Follow each phase into rotation and to its first start there
   for (genvar phase = 0; phase < NumPhases; phase++) begin : g_rotation
-    assign chk_rotation[phase] = seq_out_i.active[phase] ||
-        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
+    assign chk_rotation[phase] = seq_out_i.active[phase];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -304,10 +304,8 @@ module mrt_cal
   end
 
   // Find the phases in rotation
-  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_rotation
-    assign ctrl_in_rotation[phase] = seq_out_i.active[phase] ||
-        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
-  end
+  // The take-out state stays IN while the rail is off, so only active counts.
+  assign ctrl_in_rotation = seq_out_i.active;
 
   // Recalibrate a phase taken out of rotation once it is idle
   // The request waits for the phase to leave rotation with no pulse, and an
