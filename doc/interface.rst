@@ -1273,8 +1273,39 @@ START write.
 
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
-or given up. STATUS.CAL_DONE shows instead that the startup calibration of the
-rail has ended, which releases soft-start.
+or given up. BUSY is low in the few cycles between a failed attempt and its
+retry, so DONE can be high there too, and you should read CAL_TABLE to see
+whether a line has finished. STATUS.CAL_DONE shows instead that the startup
+calibration of the rail has ended, which releases soft-start.
+
+Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
+does a tracking failure of the replica. An aborted attempt writes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - CODE
+     - The final code of a pass. For a failure, the code where the attempt
+       stopped: 32 in the health check, the trial code in a SAR window, k for
+       SAR on a rail and in verify, and the tracked code for the replica.
+   * - CAUSE
+     - The cause of the last finished attempt, 0 for a pass.
+   * - RETRIES
+     - The retries started since the last start of another kind, 0 to 3. A
+       tracking failure of the replica also sets it to 0.
+   * - PASSED
+     - The last finished attempt passed.
+   * - GAVE_UP
+     - Set at a give-up and cleared at the next pass.
+   * - COUNT_K, COUNT_K1
+     - The verify counts of k and k+1 of the last finished attempt, 0 if it
+       ended before them. For the replica's tracking failure, the two windows
+       that were compared.
+
+CAL_RESULT.PASSED and CAL_RESULT.FAILED collect the PASSED and GAVE_UP bits
+of the nine lines.
 
 Current sense
 -------------
