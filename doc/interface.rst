@@ -1246,8 +1246,8 @@ Take-out and return
 
 A phase taken out of rotation, by a shed or a cleared PHASE_EN bit, is
 recalibrated once its last pulse is done (see Attempt starts). If it is added
-back while the attempt runs, the outcome depends on its mode at the add
-strobe:
+back while the attempt runs and the rail is in SOFTSTART or REGULATE, the
+outcome depends on its mode at the add strobe:
 
 * In fine mode (its last attempt passed and none has failed since), the
   attempt is aborted without a cause or a retry and the ring is stopped. The
@@ -1257,7 +1257,9 @@ strobe:
   the background with its retry count. A pass then returns it to fine mode.
 
 An attempt whose result is reported in the cycle of the add strobe is not
-aborted, and its result stands.
+aborted, and its result stands. In any other rail state an add strobe aborts
+nothing, so a startup attempt and an attempt started with the rail off always
+finish.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~

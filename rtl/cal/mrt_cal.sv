@@ -84,6 +84,7 @@ module mrt_cal
   // Control
   logic                                   ctrl_rail_off;
   logic                                   ctrl_rail_calibrate;
+  logic                                   ctrl_rail_on;
   logic       [ NumBuilt-1:0]             ctrl_required;
   logic       [ NumBuilt-1:0]             ctrl_launched_q;
   logic       [ NumBuilt-1:0]             ctrl_startup;
@@ -274,10 +275,12 @@ module mrt_cal
   // A line counts as launched once its attempt is accepted or a result comes
   // back, so a line that was already calibrating when the rail left OFF is
   // not started twice and a line enabled late in CALIBRATE still starts.
-  assign ctrl_rail_off       = (fault_ctrl_i.rail_state == RAIL_OFF);
+  assign ctrl_rail_off = (fault_ctrl_i.rail_state == RAIL_OFF);
   assign ctrl_rail_calibrate = (fault_ctrl_i.rail_state == RAIL_CALIBRATE);
-  assign ctrl_required       = NumBuilt'({1'b1, timing_cfg_i.phase_en});
-  assign ctrl_startup        = {NumBuilt{ctrl_rail_calibrate}} & ctrl_required & ~ctrl_launched_q;
+  assign ctrl_rail_on        = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+      (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign ctrl_required = NumBuilt'({1'b1, timing_cfg_i.phase_en});
+  assign ctrl_startup = {NumBuilt{ctrl_rail_calibrate}} & ctrl_required & ~ctrl_launched_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,13 +343,15 @@ module mrt_cal
   assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0];
 
   // Issue starts, retries and aborts
-  // Only a phase that returns in fine mode aborts its attempt. A coarse-only
-  // phase returns at once and its attempt runs on with its retry count.
+  // Only a phase that returns in fine mode to a running rail aborts its
+  // attempt. A coarse-only phase returns at once and its attempt runs on with
+  // its retry count. An attempt is never aborted in CALIBRATE, where the
+  // rail waits for its result.
   assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
       NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q;
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = fault_cal_i.retry[NumBuilt-1:0] & ~sar_busy & ~sar_start;
-  assign ctrl_abort = seq_out_i.add & sar_busy[NumPhases-1:0] &
+  assign ctrl_abort = {NumPhases{ctrl_rail_on}} & seq_out_i.add & sar_busy[NumPhases-1:0] &
       ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
   assign sar_abort = NumBuilt'(ctrl_abort);
 
