@@ -1099,7 +1099,7 @@ window reads the floor or the ceiling of the true count. Let the true count
 of a code move by d counts between the SAR window that measured it and its
 verify window. Code k then fails the bracket when its true count lies less
 than d above TARGET - 1 on a warming line, and code k+1 when its true count
-lies less than d below TARGET + 1 on a cooling line. A clean line is
+lies less than d below TARGET on a cooling line. A clean line is
 therefore certain to pass its first attempt only when its count does not move
 between those windows. For a drifting line the chance of a bracket failure is
 about d divided by the count step of one trim code (about 31 counts at 1.5 %
@@ -1112,9 +1112,9 @@ period changes by r % per ms thus moves by up to d = 0.0205 x r x t counts,
 with t the span in us. At 4 % per ms (a 0.1 %/C line warming 40 C per ms)
 d reaches 5.1 counts over six windows, so roughly one clean line in six can
 fail its first attempt. The drift test (``top_drift_25_105``, seed 1) shows
-one such failure, on line 7 at about 103 us, and its retry passes. To keep this chance below one in a hundred for every
-line, the drift must stay below about 0.24 % per ms (d under 0.31 counts over
-62.4 us).
+one such failure, on line 7 at about 103 us, and its retry passes. To keep
+this chance below one in a hundred for every line, the drift must stay below
+about 0.24 % per ms (d under 0.31 counts over 62.4 us).
 
 Attempt starts
 ~~~~~~~~~~~~~~
@@ -1144,8 +1144,7 @@ effect, and the attempt in progress continues with its retry count.
      - The fault manager's answer to a failed attempt.
 
 A phase is *in rotation* while it is active (see Phase sequencer). A line
-that gave up is calibrated again when its phase
-is next taken out.
+that gave up is calibrated again when its phase is next taken out.
 
 Timing mode
 ~~~~~~~~~~~
