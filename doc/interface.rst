@@ -1113,8 +1113,9 @@ with t the span in us. At 4 % per ms (a 0.1 %/C line warming 40 C per ms)
 d reaches 5.1 counts over six windows, so roughly one clean line in six can
 fail its first attempt. The drift test (``top_drift_25_105``, seed 1) shows
 one such failure, on line 7 at about 103 us, and its retry passes. To keep
-this chance below one in a hundred for every line, the drift must stay below
-about 0.24 % per ms (d under 0.31 counts over 62.4 us).
+this chance below one in a hundred for every line, warming or cooling, the
+drift must stay below about 0.18 % per ms (d under 0.31 counts over
+83.2 us).
 
 Attempt starts
 ~~~~~~~~~~~~~~
