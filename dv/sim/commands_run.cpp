@@ -353,6 +353,27 @@ int run_drift(const SimOptions& options) {
   if (begin(session, "drift", true, true)) {
     Bench& bench = session.bench();
     const uint64_t end = run_end(options, to_ps(options.temp.is_step ? options.over_s : 0.0) + kDriftTailPs);
+
+    // Take one phase out by its PHASE_EN bit and bring it back, if asked
+    if (options.phase_out >= 0) {
+      const RegisterMap& map = RegisterMap::instance();
+      const uint32_t control = map.field(map.at("CTRL"), "RAIL_EN")->insert(0, 1) |
+                               map.field(map.at("CTRL"), "COMMIT")->insert(0, 1);
+      const uint32_t all = session.phase_mask();
+      const uint32_t out = all & ~(1u << options.phase_out);
+      std::vector<std::string> misses;
+      session.run_until(to_ps(options.phase_out_from_s), kStepPollPs);
+      if (!session.write("PHASE_EN", out) || !session.write("CTRL", control)) misses.push_back("take-out write failed");
+      report.out() << format("PHASE_EN 0x%02x at %.1f us\n", out, ps_to_us(bench.now_ps()));
+      session.run_until(to_ps(options.phase_out_to_s), kStepPollPs);
+      if (!session.write("PHASE_EN", all) || !session.write("CTRL", control)) misses.push_back("return write failed");
+      report.out() << format("PHASE_EN 0x%02x at %.1f us\n", all, ps_to_us(bench.now_ps()));
+      report.check("phase take-out", misses.empty(),
+                   format("phase %d out from %.1f us to %.1f us", options.phase_out,
+                          options.phase_out_from_s * 1e6, options.phase_out_to_s * 1e6),
+                   misses);
+    }
+
     session.run_until(end, kStepPollPs);
     power_good_check(session);
     const uint64_t pgood = bench.rail().pgood_rise_ps();

@@ -171,6 +171,7 @@ std::string usage_text() {
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
+      "  --phase-out N@T1:T2 (drift: PHASE_EN bit N cleared at T1, set again at T2)\n"
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
       "plant and samplers:\n"
@@ -253,6 +254,20 @@ SimOptions parse_options(int argc, char** argv) {
       options.temp = parse_range(need_value(flag), flag);
     } else if (flag == "--over") {
       options.over_s = parse_time(need_value(flag));
+    } else if (flag == "--phase-out") {
+      const std::string value = need_value(flag);
+      const auto at = value.find('@');
+      const auto colon = value.find(':', at == std::string::npos ? 0 : at);
+      if (at == std::string::npos || colon == std::string::npos) {
+        throw std::runtime_error("--phase-out takes N@FROM:TO, not '" + value + "'");
+      }
+      options.phase_out = static_cast<int>(parse_unsigned(value.substr(0, at), "phase"));
+      if (options.phase_out >= kMaxPhases) throw std::runtime_error("--phase-out phase out of range");
+      options.phase_out_from_s = parse_time(value.substr(at + 1, colon - at - 1));
+      options.phase_out_to_s = parse_time(value.substr(colon + 1));
+      if (options.phase_out_to_s <= options.phase_out_from_s) {
+        throw std::runtime_error("--phase-out must end after it starts");
+      }
     } else if (flag == "--until") {
       options.until_s = parse_time(need_value(flag));
       options.until_given = true;

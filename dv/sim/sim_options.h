@@ -74,6 +74,11 @@ struct SimOptions {
   Range temp{25.0, 25.0, false};
   double over_s = 2e-3;
 
+  // A phase taken out by its PHASE_EN bit from one time to another
+  int phase_out = -1;
+  double phase_out_from_s = 0.0;
+  double phase_out_to_s = 0.0;
+
   // Run control
   double until_s = 0.0;
   bool until_given = false;
