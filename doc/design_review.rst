@@ -186,4 +186,4 @@ it. A case whose test is not written yet says so.
      - medium
      - Every phase out of rotation with a passed trim receives the deltas,
        however it was taken out.
-     - not written yet (a drift run with a PHASE_EN bit cleared and set)
+     - ``top_drift_phase_out``

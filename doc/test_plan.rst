@@ -90,8 +90,8 @@ because the feature or the test is not built yet.
      - ``top_addback_recovery`` (PHASE_EN cleared and set); a shed and an add is planned
      - written
    * - Phase taken out by PHASE_EN receives the tracking deltas
-     - drift run with a PHASE_EN bit cleared and set again
-     - planned, needs the sequencer's take-out state
+     - ``top_drift_phase_out``
+     - written
    * - Stopped or runaway ring at startup out of retries within 50 us
      - ``top_fault_runaway_startup``
      - written

@@ -146,7 +146,7 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   from the ports and STATUS reads and reports every resynchronization.
 - Not yet written: a per-phase overcurrent test with one phase held over its
   limit, a load step placed in each SAR step of a shed phase's recalibration,
-  a drift run with a phase held shed or its PHASE_EN bit cleared and set, shedding during a replica window, a VID ramp during
+  a drift run with a phase held shed, shedding during a replica window, a VID ramp during
   tracking, and a line model placed so that a boundary code sits within one
   count of the target.
 - A background attempt on a phase that switches in coarse-only mode takes
