@@ -1265,9 +1265,12 @@ Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
 Writing CAL_CTRL with START set starts an attempt on each line in PHASES.
-With the rail in OFF every masked line is calibrated. With the rail on, a
-masked phase that is in rotation and in fine mode is skipped and shown in
-CAL_STATUS.SKIPPED. Every other masked line is calibrated: a phase in
+With the rail in OFF every masked line is calibrated. In every other rail
+state a masked phase in fine mode is skipped and shown in CAL_STATUS.SKIPPED,
+unless it has been taken out (take-out state OUT or RECAL). A phase left in
+rotation while the rail is not running resumes switching, with no ready
+check, as soon as the rail runs again, so it is skipped too. Every other
+masked line is calibrated: a phase in
 coarse-only mode calibrates in the background while it switches, like a
 retry, and returns to fine mode if the attempt passes. A line already
 calibrating is left alone. SKIPPED shows the phases skipped by the last

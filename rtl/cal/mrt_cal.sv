@@ -91,6 +91,7 @@ module mrt_cal
   logic       [ NumBuilt-1:0]             ctrl_command;
   logic       [NumPhases-1:0]             ctrl_skip;
   logic       [NumPhases-1:0]             ctrl_in_rotation;
+  logic       [NumPhases-1:0]             ctrl_kept;
   logic       [NumPhases-1:0]             ctrl_recal_pending_q;
   logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
@@ -292,9 +293,20 @@ module mrt_cal
     end
   end
 
+  // Find the phases in rotation
+  // The take-out state stays IN while the rail is off, so only active counts.
+  assign ctrl_in_rotation = seq_out_i.active;
+
   // Start the lines of a command, skipping phases that run in fine mode
-  assign ctrl_skip    = {NumPhases{cmd_i.cal_start}} & cmd_i.cal_mask[NumPhases-1:0] &
-      ctrl_in_rotation & fault_ctrl_i.fine_mode;
+  // A phase left in rotation while the rail is not running becomes active,
+  // with no ready check, as soon as the rail runs again, so it is skipped too.
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_kept
+    assign ctrl_kept[phase] = ctrl_in_rotation[phase] ||
+        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
+  end
+
+  assign ctrl_skip    = {NumPhases{cmd_i.cal_start && !ctrl_rail_off}} &
+      cmd_i.cal_mask[NumPhases-1:0] & ctrl_kept & fault_ctrl_i.fine_mode;
   assign ctrl_command = {NumBuilt{cmd_i.cal_start}} & cmd_i.cal_mask[NumBuilt-1:0] &
       ~NumBuilt'(ctrl_skip);
 
@@ -305,10 +317,6 @@ module mrt_cal
       skipped_q <= NumLines'(ctrl_skip);
     end
   end
-
-  // Find the phases in rotation
-  // The take-out state stays IN while the rail is off, so only active counts.
-  assign ctrl_in_rotation = seq_out_i.active;
 
   // Recalibrate a phase taken out of rotation once it is idle
   // The request waits for the phase to leave rotation with no pulse, and an
