@@ -1082,19 +1082,124 @@ detection:
        or at 0 or 63
 
 A failed attempt is answered by the fault manager with retry or give-up
-within 8 cycles. A retry starts a new attempt at once. After three retries
-(four failed attempts in a row) the line gives up, and its retry count
-starts again from 0 for a later attempt: a phase line stays in
+within 8 cycles. A retry starts a new attempt at once, and a stopped or
+runaway ring therefore uses up its retries within a few microseconds. After
+three retries (four failed attempts in a row) the line gives up, and its
+retry count starts again from 0 for a later attempt: a phase line stays in
 coarse-only mode until it next passes, and the replica freezes tracking.
+While a failed attempt waits for its answer the line takes no new start, so
+the retry count is never reset behind the fault manager.
+
+Drift during an attempt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The bracket check has no margin for a line that drifts while it calibrates.
+Its one-count allowance only covers the count's own resolution, because a
+window reads the floor or the ceiling of the true count. Let the true count
+of a code move by d counts between the SAR window that measured it and its
+verify window. Code k then fails the bracket when its true count lies less
+than d above TARGET - 1 on a warming line, and code k+1 when its true count
+lies less than d below TARGET on a cooling line. A clean line is
+therefore certain to pass its first attempt only when its count does not move
+between those windows. For a drifting line the chance of a bracket failure is
+about d divided by the count step of one trim code (about 31 counts at 1.5 %
+per code), and a retry, which measures afresh, usually passes.
+
+The SAR window that measured k lies one to six windows (10.4 us to 62.4 us)
+before the first verify window of k, and the one that measured k+1 up to
+eight windows (83.2 us) before the verify window of k+1. A ring whose
+period changes by r % per ms thus moves by up to d = 0.0205 x r x t counts,
+with t the span in us. At 4 % per ms (a 0.1 %/C line warming 40 C per ms)
+d reaches 5.1 counts over six windows, so roughly one clean line in six can
+fail its first attempt. The drift test (``top_drift_25_105``, seed 1) shows
+one such failure, on line 7 at about 103 us, and its retry passes. To keep
+this chance below one in a hundred for every line, warming or cooling, the
+drift must stay below about 0.18 % per ms (d under 0.31 counts over
+83.2 us).
+
+Attempt starts
+~~~~~~~~~~~~~~
+
+An attempt starts on a line for any of the reasons below. A start that finds
+the line calibrating, or waiting for the answer to a failed attempt, has no
+effect, and the attempt in progress continues with its retry count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - When
+   * - Startup
+     - The rail is in CALIBRATE and the line (an enabled phase, or the
+       replica) has not yet been started since the rail left OFF.
+   * - Software
+     - CAL_CTRL is written with START set (see Software calibration).
+   * - Take-out
+     - The sequencer's recalibration strobe for the phase, once the phase is
+       out of rotation with no pulse in progress and no start. An add strobe
+       before that cancels the request.
+   * - Recovery
+     - The fault manager's recovery strobe at a bad-pulse fallback (see
+       Recovery of a degraded phase).
+   * - Retry
+     - The fault manager's answer to a failed attempt.
+
+A phase is *in rotation* while it is active (see Phase sequencer). A line
+that gave up is calibrated again when its phase is next taken out.
 
 Timing mode
 ~~~~~~~~~~~
 
-Every phase starts in coarse-only mode. A phase enters fine mode when an
-attempt on its line passes, and its ring is off. It returns to coarse-only
-mode at its first failed attempt, at give-up, and at its second bad pulse in
-a row. Only a passing attempt restores fine mode. The mode is latched at each
-start, so a change never affects a pulse in progress.
+Every phase starts in coarse-only mode. After an attempt on its line passes,
+the phase enters fine mode at the first edge that follows a cycle in which
+its line is ready and the phase is not busy. A phase out of rotation
+therefore changes at once, and a switching phase at the pulse-done after the
+pass. It returns to coarse-only mode at its first failed attempt, at give-up,
+and at its second bad pulse in a row. Only a passing attempt restores fine
+mode. The mode is latched at each start, so a change never affects a pulse in
+progress, and a phase in coarse-only mode never raises ``dl_launch_o``.
+
+Recovery of a degraded phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bad-pulse fallback (see Bad pulses) puts the phase in coarse-only mode and
+starts an attempt on its line in the next cycle. The phase keeps switching
+in coarse-only mode while its ring runs, because a coarse-only phase never
+launches its line. Trial codes are written only between its pulses. The
+attempt reports its own cause, so a line that has stopped fails its health
+check as a stopped ring (cause 1) and one that runs away as a runaway ring
+(cause 2), and the usual retries follow. A pass returns the phase to fine
+mode at a pulse-done, as given under Timing mode. After the third failed
+retry the phase stays in coarse-only mode until the rail is restarted, you
+calibrate the line through CAL_CTRL, or the phase is taken out and
+recalibrated.
+
+A line that stops for good while its phase runs in fine mode therefore
+leaves these entries in the cause log, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Cause
+     - Action
+     - Repeats
+   * - phase
+     - 7 (end-of-pulse missing), or 8 when the line is stuck high
+     - logged
+     - 1
+   * - phase
+     - 7, or 8
+     - coarse-only
+     - 2
+   * - line
+     - 1 (ring stopped)
+     - retry
+     - 1, 2 and 3, one entry each
+   * - line
+     - 1 (ring stopped)
+     - coarse-only
+     - 4
 
 Replica tracking
 ~~~~~~~~~~~~~~~~
@@ -1105,42 +1210,107 @@ GLITCH_TOL, a measurement glitch is raised against the replica and nothing is
 queued. If they agree and both are more than TRACK_THRESHOLD from the target
 on the same side, the replica code steps by one towards the target (a count
 above the target raises the code) and the same one-LSB delta is queued for
-every phase that is calibrated and in fine mode, shed or not. The first
-window after a step has no partner at its code. A drift past DRIFT_BOUND, or
-a code on a rail, raises replica drift.
+every phase whose last attempt passed and that is in fine mode, in rotation
+or not, whether it was shed or its PHASE_EN bit cleared. The first window
+after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
+on a rail, raises replica drift.
 
 Trim hand-off
 ~~~~~~~~~~~~~
 
-Queued deltas are applied one LSB at a time per phase, only in the cycle after
-that phase's pulse-done strobe, or in any cycle while the phase is not active.
-SAR trial codes and results are written to a phase line only while the phase
-is not active, or in coarse-only mode with no pulse in progress. For every
-phase in fine mode the trim therefore changes by at most one LSB at a time
-and never between a start and its pulse-done. A phase's line is *ready* when
-its ring is off, its synchronized end of pulse is low and it has no queued
-delta. Readiness gates only the return of a shed phase to rotation. An active
-phase is picked whatever its line does, because a coarse-only phase never
-launches its line and a fine-mode phase applies its deltas after its own
-pulses.
+A queued delta is applied one LSB at a time, and only while the phase has no
+pulse in progress and no start in that cycle:
 
-A shed phase is recalibrated once its last pulse is done. If it is added back
-first, the attempt is aborted without a cause or a retry and the ring is
-stopped. If no attempt has failed since its last pass, the phase returns in
-fine mode with its last good trim plus the deltas queued since that pass.
-Otherwise it returns in coarse-only mode.
+* in the cycle after the phase's pulse-done strobe;
+* in any cycle while the phase is out of rotation;
+* in any cycle after the phase entered rotation and before its first start
+  there.
+
+A phase that is calibrating applies no delta. Its queue is kept, emptied when
+the attempt passes or fails, and applied after an abort. SAR trial codes and
+results are written to a phase line only while the phase has no pulse in
+progress and no start, and is out of rotation or in coarse-only mode. For a
+phase in rotation in fine mode the trim therefore changes by at most one LSB
+at a time from its first start, never between a start and its pulse-done,
+and never by an attempt.
+
+A phase's line is *ready* when its ring is off, its synchronized end of
+pulse is low, it has no queued delta and no trim write is waiting. Readiness
+gates only the return to rotation of a phase in fine mode. A phase in
+coarse-only mode is picked whatever its line does, because it never
+launches its line, and a fine-mode phase in rotation applies its deltas after
+its own pulses.
+
+Take-out and return
+~~~~~~~~~~~~~~~~~~~
+
+A phase taken out of rotation, by a shed or a cleared PHASE_EN bit, is
+recalibrated once its last pulse is done (see Attempt starts). If it is added
+back while the attempt runs and the rail is in SOFTSTART or REGULATE, the
+outcome depends on its mode at the add strobe:
+
+* In fine mode (its last attempt passed and none has failed since), the
+  attempt is aborted without a cause or a retry and the ring is stopped. The
+  phase returns with its last good trim plus every delta queued since that
+  pass, applied before its first start.
+* In coarse-only mode, the phase returns at once and its attempt continues in
+  the background with its retry count. A pass then returns it to fine mode.
+
+An attempt whose result is reported in the cycle of the add strobe is not
+aborted, and its result stands. In any other rail state an add strobe aborts
+nothing, so a startup attempt and an attempt started with the rail off always
+finish.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
 Writing CAL_CTRL with START set starts an attempt on each line in PHASES.
-With the rail in OFF every masked line is calibrated. With the rail on,
-masked phases that are active are skipped and shown in CAL_STATUS.SKIPPED,
-and the rest are calibrated. A line already calibrating is left alone.
+With the rail in OFF every masked line is calibrated. In every other rail
+state a masked phase in fine mode is skipped and shown in CAL_STATUS.SKIPPED,
+unless it has been taken out (take-out state OUT or RECAL). A phase left in
+rotation while the rail is not running resumes switching, with no ready
+check, as soon as the rail runs again, so it is skipped too. Every other
+masked line is calibrated: a phase in
+coarse-only mode calibrates in the background while it switches, like a
+retry, and returns to fine mode if the attempt passes. A line already
+calibrating is left alone. SKIPPED shows the phases skipped by the last
+START write.
+
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
-or given up. STATUS.CAL_DONE shows instead that the startup calibration of the
-rail has ended, which releases soft-start.
+or given up. BUSY is low in the few cycles between a failed attempt and its
+retry, so DONE can be high there too, and you should read CAL_TABLE to see
+whether a line has finished. STATUS.CAL_DONE shows instead that the startup
+calibration of the rail has ended, which releases soft-start.
+
+Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
+does a tracking failure of the replica. An aborted attempt writes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - CODE
+     - The final code of a pass. For a failure, the code where the attempt
+       stopped: 32 in the health check, the trial code in a SAR window, k for
+       SAR on a rail and in verify, and the tracked code for the replica.
+   * - CAUSE
+     - The cause of the last finished attempt, 0 for a pass.
+   * - RETRIES
+     - The retries started since the last start of another kind, 0 to 3. A
+       tracking failure of the replica also sets it to 0.
+   * - PASSED
+     - The last finished attempt passed.
+   * - GAVE_UP
+     - Set at a give-up and cleared at the next pass.
+   * - COUNT_K, COUNT_K1
+     - The verify counts of k and k+1 of the last finished attempt, 0 if it
+       ended before them. For the replica's tracking failure, the two windows
+       that were compared.
+
+CAL_RESULT.PASSED and CAL_RESULT.FAILED collect the PASSED and GAVE_UP bits
+of the nine lines.
 
 Current sense
 -------------
@@ -1206,7 +1376,9 @@ Bad pulses
 The first bad pulse of a phase is logged with cause 7 (missing) or 8 (early),
 action logged and repeat count 1. A second bad pulse in a row puts the phase
 in coarse-only mode and is logged with action coarse-only and repeat count 2.
-A good pulse ends the run.
+A good pulse ends the run. The fallback also starts an attempt on the phase's
+line, whose causes are logged as line entries (see Recovery of a degraded
+phase).
 
 Protection
 ~~~~~~~~~~
@@ -1269,8 +1441,13 @@ Requests that meet
      - Every cause is logged, in the order given under Cause log.
    * - A queued delta and a pulse start on one phase
      - The start wins and the delta waits for the next pulse-done.
-   * - CAL_CTRL.START on a line already calibrating
-     - The line's attempt continues.
+   * - CAL_CTRL.START, a recovery or a take-out recalibration on a line
+       already calibrating or waiting for the answer to a failed attempt
+     - The line's attempt, or its retry, continues with its retry count.
+   * - An add strobe and the result of the phase's attempt
+     - The result stands and the attempt is not aborted.
+   * - An add strobe and a waiting take-out recalibration
+     - The recalibration is cancelled.
    * - VID_TARGET write during a slew
      - The slew continues from the current code to the new target.
    * - TEL_PEAK_CLR and a new sample

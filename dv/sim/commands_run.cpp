@@ -353,6 +353,27 @@ int run_drift(const SimOptions& options) {
   if (begin(session, "drift", true, true)) {
     Bench& bench = session.bench();
     const uint64_t end = run_end(options, to_ps(options.temp.is_step ? options.over_s : 0.0) + kDriftTailPs);
+
+    // Take one phase out by its PHASE_EN bit and bring it back, if asked
+    if (options.phase_out >= 0) {
+      const RegisterMap& map = RegisterMap::instance();
+      const uint32_t control = map.field(map.at("CTRL"), "RAIL_EN")->insert(0, 1) |
+                               map.field(map.at("CTRL"), "COMMIT")->insert(0, 1);
+      const uint32_t all = session.phase_mask();
+      const uint32_t out = all & ~(1u << options.phase_out);
+      std::vector<std::string> misses;
+      session.run_until(to_ps(options.phase_out_from_s), kStepPollPs);
+      if (!session.write("PHASE_EN", out) || !session.write("CTRL", control)) misses.push_back("take-out write failed");
+      report.out() << format("PHASE_EN 0x%02x at %.1f us\n", out, ps_to_us(bench.now_ps()));
+      session.run_until(to_ps(options.phase_out_to_s), kStepPollPs);
+      if (!session.write("PHASE_EN", all) || !session.write("CTRL", control)) misses.push_back("return write failed");
+      report.out() << format("PHASE_EN 0x%02x at %.1f us\n", all, ps_to_us(bench.now_ps()));
+      report.check("phase take-out", misses.empty(),
+                   format("phase %d out from %.1f us to %.1f us", options.phase_out,
+                          options.phase_out_from_s * 1e6, options.phase_out_to_s * 1e6),
+                   misses);
+    }
+
     session.run_until(end, kStepPollPs);
     power_good_check(session);
     const uint64_t pgood = bench.rail().pgood_rise_ps();
@@ -518,6 +539,36 @@ int run_fault(const SimOptions& options) {
           if (fault.kind == FaultSpec::Kind::kRingStop && !first_entry(fault.stuck_high ? kCauseEopEarly : kCauseEopMissing, -1)) {
             misses.push_back(std::string("no ") + (fault.stuck_high ? "early" : "missing") +
                              " end-of-pulse cause logged for the phase");
+          }
+
+          // The fallback starts an attempt on the line: a lasting stop gives
+          // up as a stopped ring, one that ends lets the attempt pass and the
+          // phase return to fine mode
+          if (fault.kind == FaultSpec::Kind::kRingStop && seen != 0) {
+            const LogEntry* stopped = first_entry(kCauseRingStopped, -1);
+            const LogEntry* gave_up = nullptr;
+            for (const auto& entry : entries) {
+              if (entry.source == kSourceLine && entry.action == kActionCoarseOnly) gave_up = &entry;
+            }
+            const uint32_t passed_bit = session.field_of(table_name, "PASSED", table);
+            if (fault.duration_s > 0.0) {
+              const uint64_t stop_end = inject + to_ps(fault.duration_s);
+              const uint64_t back = first_fine_pulse(session, line, stop_end);
+              if (back == 0) misses.push_back("the phase did not return to fine mode after the stop ended");
+              if (gave_up) misses.push_back("the line gave up although the stop ended");
+              if (passed_bit != 1) misses.push_back("CAL_TABLE does not show a pass after the stop ended");
+              report.out() << format("%s: stop ended at %.3f us, first fine pulse again at %s\n", name.c_str(),
+                                     ps_to_us(stop_end),
+                                     back ? format("%.3f us", ps_to_us(back)).c_str() : "never");
+            } else {
+              if (!stopped) misses.push_back("no ring-stopped cause logged for the line after the fallback");
+              if (!gave_up || gave_up->cause != kCauseRingStopped) {
+                misses.push_back("the line did not give up as a stopped ring");
+              }
+              if (first_fine_pulse(session, line, seen) != 0) {
+                misses.push_back("the phase switched in fine mode again on the stopped line");
+              }
+            }
           }
           report.check(name + " fallback", misses.empty(),
                        seen ? format("left fine mode %.3f us after the stop took effect at %.3f us (PHASE_STATE %s, "

@@ -158,6 +158,9 @@ FaultSpec parse_fault(const std::string& text) {
       fault.stuck_high = true;
     } else if (item == "low") {
       fault.stuck_high = false;
+    } else if (item.rfind("for=", 0) == 0) {
+      fault.duration_s = parse_time(item.substr(4));
+      if (fault.duration_s <= 0.0) throw std::runtime_error("fault duration must be positive in '" + text + "'");
     } else if (item == "persistent") {
       fault.persistent = true;
     } else if (item.rfind("code=", 0) == 0) {
@@ -177,6 +180,7 @@ std::string usage_text() {
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
+      "  --phase-out N@T1:T2 (drift: PHASE_EN bit N cleared at T1, set again at T2)\n"
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
       "  --write T:REG.FIELD=VALUE (repeatable) --boundary COUNT[:COUNT]\n"
@@ -260,6 +264,20 @@ SimOptions parse_options(int argc, char** argv) {
       options.temp = parse_range(need_value(flag), flag);
     } else if (flag == "--over") {
       options.over_s = parse_time(need_value(flag));
+    } else if (flag == "--phase-out") {
+      const std::string value = need_value(flag);
+      const auto at = value.find('@');
+      const auto colon = value.find(':', at == std::string::npos ? 0 : at);
+      if (at == std::string::npos || colon == std::string::npos) {
+        throw std::runtime_error("--phase-out takes N@FROM:TO, not '" + value + "'");
+      }
+      options.phase_out = static_cast<int>(parse_unsigned(value.substr(0, at), "phase"));
+      if (options.phase_out >= kMaxPhases) throw std::runtime_error("--phase-out phase out of range");
+      options.phase_out_from_s = parse_time(value.substr(at + 1, colon - at - 1));
+      options.phase_out_to_s = parse_time(value.substr(colon + 1));
+      if (options.phase_out_to_s <= options.phase_out_from_s) {
+        throw std::runtime_error("--phase-out must end after it starts");
+      }
     } else if (flag == "--until") {
       options.until_s = parse_time(need_value(flag));
       options.until_given = true;

@@ -15,6 +15,7 @@ struct FaultSpec {
   bool has_time = false;
   double time_s = 0.0;
   bool stuck_high = false;
+  double duration_s = 0.0;
   int code = 32;
   bool persistent = false;
   std::string text;
@@ -82,6 +83,11 @@ struct SimOptions {
   // Temperature
   Range temp{25.0, 25.0, false};
   double over_s = 2e-3;
+
+  // A phase taken out by its PHASE_EN bit from one time to another
+  int phase_out = -1;
+  double phase_out_from_s = 0.0;
+  double phase_out_to_s = 0.0;
 
   // Run control
   double until_s = 0.0;

@@ -84,16 +84,21 @@ module mrt_cal
   // Control
   logic                                   ctrl_rail_off;
   logic                                   ctrl_rail_calibrate;
+  logic                                   ctrl_rail_on;
   logic       [ NumBuilt-1:0]             ctrl_required;
   logic       [ NumBuilt-1:0]             ctrl_launched_q;
   logic       [ NumBuilt-1:0]             ctrl_startup;
   logic       [ NumBuilt-1:0]             ctrl_command;
   logic       [NumPhases-1:0]             ctrl_skip;
-  logic       [NumPhases-1:0]             ctrl_shed_pending_q;
-  logic       [NumPhases-1:0]             ctrl_shed_go;
+  logic       [NumPhases-1:0]             ctrl_in_rotation;
+  logic       [NumPhases-1:0]             ctrl_kept;
+  logic       [NumPhases-1:0]             ctrl_recal_pending_q;
+  logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
+  logic       [ NumBuilt-1:0]             ctrl_answer_wait_q;
+  logic       [NumPhases-1:0]             ctrl_line_taken;
 
   // Results and table
   logic       [ NumLines-1:0]             line_busy;
@@ -188,7 +193,7 @@ module mrt_cal
         .abort_keep_i(table_passed[phase]),
         .delta_up_i  (phase_delta_up[phase]),
         .delta_down_i(phase_delta_down[phase]),
-        .active_i    (seq_out_i.active[phase]),
+        .active_i    (ctrl_in_rotation[phase]),
         .fine_i      (fault_ctrl_i.fine_mode[phase]),
         .start_i     (seq_out_i.start[phase]),
         .busy_i      (ontime_out_i.busy[phase]),
@@ -271,10 +276,12 @@ module mrt_cal
   // A line counts as launched once its attempt is accepted or a result comes
   // back, so a line that was already calibrating when the rail left OFF is
   // not started twice and a line enabled late in CALIBRATE still starts.
-  assign ctrl_rail_off       = (fault_ctrl_i.rail_state == RAIL_OFF);
+  assign ctrl_rail_off = (fault_ctrl_i.rail_state == RAIL_OFF);
   assign ctrl_rail_calibrate = (fault_ctrl_i.rail_state == RAIL_CALIBRATE);
-  assign ctrl_required       = NumBuilt'({1'b1, timing_cfg_i.phase_en});
-  assign ctrl_startup        = {NumBuilt{ctrl_rail_calibrate}} & ctrl_required & ~ctrl_launched_q;
+  assign ctrl_rail_on        = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+      (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign ctrl_required = NumBuilt'({1'b1, timing_cfg_i.phase_en});
+  assign ctrl_startup = {NumBuilt{ctrl_rail_calibrate}} & ctrl_required & ~ctrl_launched_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,9 +293,20 @@ module mrt_cal
     end
   end
 
-  // Start the lines of a command, skipping active phases
-  assign ctrl_skip    = {NumPhases{cmd_i.cal_start}} & cmd_i.cal_mask[NumPhases-1:0] &
-      seq_out_i.active;
+  // Find the phases in rotation
+  // The take-out state stays IN while the rail is off, so only active counts.
+  assign ctrl_in_rotation = seq_out_i.active;
+
+  // Start the lines of a command, skipping phases that run in fine mode
+  // A phase left in rotation while the rail is not running becomes active,
+  // with no ready check, as soon as the rail runs again, so it is skipped too.
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_kept
+    assign ctrl_kept[phase] = ctrl_in_rotation[phase] ||
+        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
+  end
+
+  assign ctrl_skip    = {NumPhases{cmd_i.cal_start && !ctrl_rail_off}} &
+      cmd_i.cal_mask[NumPhases-1:0] & ctrl_kept & fault_ctrl_i.fine_mode;
   assign ctrl_command = {NumBuilt{cmd_i.cal_start}} & cmd_i.cal_mask[NumBuilt-1:0] &
       ~NumBuilt'(ctrl_skip);
 
@@ -300,23 +318,49 @@ module mrt_cal
     end
   end
 
-  // Recalibrate a shed phase after its last pulse, unless it is added first
-  assign ctrl_shed_go = ctrl_shed_pending_q & ~seq_out_i.add & ~seq_out_i.active &
-      ~ontime_out_i.busy & ~seq_out_i.start;
+  // Recalibrate a phase taken out of rotation once it is idle
+  // The request waits for the phase to leave rotation with no pulse, and an
+  // attempt already in progress or awaiting its answer stands for it.
+  assign ctrl_recal_go = ctrl_recal_pending_q & ~seq_out_i.add & ~ctrl_in_rotation &
+      ~ontime_out_i.busy & ~seq_out_i.start & ~ctrl_line_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_shed_pending_q <= '0;
+      ctrl_recal_pending_q <= '0;
     end else begin
-      ctrl_shed_pending_q <= (ctrl_shed_pending_q | seq_out_i.shed) & ~seq_out_i.add & ~ctrl_shed_go;
+      ctrl_recal_pending_q <= (ctrl_recal_pending_q | seq_out_i.recal) & ~seq_out_i.add &
+          ~ctrl_recal_go & ~ctrl_line_taken;
     end
   end
 
+  // Hold new starts off a line whose failed attempt awaits its answer
+  // A start there would reset the retry count behind the fault manager's back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_answer_wait_q <= '0;
+    end else begin
+      for (int line = 0; line < NumBuilt; line++) begin
+        if ((result_valid[line] && (result_cause[line] != CAUSE_NONE)) ||
+            fault_cal_i.retry[line] || fault_cal_i.give_up[line]) begin
+          ctrl_answer_wait_q[line] <= result_valid[line] && (result_cause[line] != CAUSE_NONE);
+        end
+      end
+    end
+  end
+
+  assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0];
+
   // Issue starts, retries and aborts
-  assign sar_start = ctrl_startup | ctrl_command | NumBuilt'(ctrl_shed_go);
+  // Only a phase that returns in fine mode to a running rail aborts its
+  // attempt. A coarse-only phase returns at once and its attempt runs on with
+  // its retry count. An attempt is never aborted in CALIBRATE, where the
+  // rail waits for its result.
+  assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
+      NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q;
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = fault_cal_i.retry[NumBuilt-1:0] & ~sar_busy & ~sar_start;
-  assign ctrl_abort = seq_out_i.add & sar_busy[NumPhases-1:0] & ~sar_result_valid[NumPhases-1:0];
+  assign ctrl_abort = {NumPhases{ctrl_rail_on}} & seq_out_i.add & sar_busy[NumPhases-1:0] &
+      ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
   assign sar_abort = NumBuilt'(ctrl_abort);
 
   // Widen the line vectors to every line
