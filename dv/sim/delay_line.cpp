@@ -85,6 +85,8 @@ void LineDriver::add_fault(const FaultSpec& fault) {
       stop_fault_ = true;
       stop_high_ = fault.stuck_high;
       stop_at_ps_ = at_ps;
+      if (fault.duration_s > 0.0) stop_clear_ps_ = at_ps + round_ps(fault.duration_s * 1e12);
+      stop_clear_at_ring_ = fault.clear_at_ring;
       break;
     case FaultSpec::Kind::kRunaway:
       runaway_fault_ = true;
@@ -122,6 +124,13 @@ uint64_t LineDriver::next_glitch_ps() const {
 
 void LineDriver::set_ring_enable(bool enable, uint64_t now_ps, int trim, double temp_c) {
   enable_ = enable;
+
+  // End a stop that clears as the ring is next enabled
+  if (enable && stop_clear_at_ring_ && stuck_active_ && stop_clear_ps_ == kNever) {
+    stop_clear_ps_ = now_ps;
+    stuck_active_ = false;
+    stop_cleared_ = true;
+  }
   if (!enable || running_) return;
   if (first_enable_ps_ == kNever) {
     first_enable_ps_ = now_ps;
@@ -150,7 +159,8 @@ uint64_t LineDriver::next_event_ps() const {
   uint64_t next = kNever;
   if (running_) next = std::min(next, next_toggle_ps_);
   if (!pulse_events_.empty()) next = std::min(next, pulse_events_.front().time_ps);
-  if (stop_fault_ && !stuck_active_) next = std::min(next, stop_at_ps_);
+  if (stop_fault_ && !stuck_active_ && !stop_cleared_) next = std::min(next, stop_at_ps_);
+  if (stuck_active_) next = std::min(next, stop_clear_ps_);
   next = std::min(next, next_glitch_ps());
   if (glitch_persistent_ && glitch_next_ >= glitch_times_.size() && glitch_start_ps_ != kNever &&
       glitch_restore_ps_ == kNever) {
@@ -161,7 +171,11 @@ uint64_t LineDriver::next_event_ps() const {
 
 void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
   // Stuck fault takes over both outputs
-  if (stop_fault_ && !stuck_active_ && now_ps >= stop_at_ps_) stuck_active_ = true;
+  if (stop_fault_ && !stuck_active_ && !stop_cleared_ && now_ps >= stop_at_ps_) stuck_active_ = true;
+  if (stuck_active_ && now_ps >= stop_clear_ps_) {
+    stuck_active_ = false;
+    stop_cleared_ = true;
+  }
 
   // Pulse path
   while (!pulse_events_.empty() && pulse_events_.front().time_ps <= now_ps) {
@@ -215,6 +229,13 @@ void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
 
 double LineDriver::fault_delay_ps(uint64_t launch_ps, double delay_ps) const {
   if (!stop_fault_ || static_cast<double>(stop_at_ps_) > static_cast<double>(launch_ps) + delay_ps) return delay_ps;
+
+  // A stop that has cleared shows the line's own level again
+  const double end = static_cast<double>(launch_ps) + delay_ps;
+  if (stop_clear_ps_ != kNever && static_cast<double>(stop_clear_ps_) <= end) {
+    if (stop_clear_ps_ <= stop_at_ps_ || stop_clear_ps_ <= launch_ps) return delay_ps;
+    if (!stop_high_) return static_cast<double>(stop_clear_ps_ - launch_ps);
+  }
   if (!stop_high_) return std::numeric_limits<double>::infinity();
   return stop_at_ps_ > launch_ps ? static_cast<double>(stop_at_ps_ - launch_ps) : 0.0;
 }

@@ -90,6 +90,7 @@ class LineDriver {
   bool eop_level() const;
   bool ring_running() const { return running_; }
   bool stuck() const { return stuck_active_; }
+  uint64_t stop_clear_ps() const { return stop_clear_ps_; }
   uint64_t ring_edges() const { return rising_edges_; }
   uint64_t glitch_edges() const { return glitch_edges_applied_; }
   uint64_t first_enable_ps() const { return first_enable_ps_; }
@@ -123,6 +124,9 @@ class LineDriver {
   bool stop_high_ = false;
   uint64_t stop_at_ps_ = kNever;
   bool stuck_active_ = false;
+  uint64_t stop_clear_ps_ = kNever;
+  bool stop_clear_at_ring_ = false;
+  bool stop_cleared_ = false;
 
   bool runaway_fault_ = false;
   uint64_t runaway_at_ps_ = kNever;

@@ -20,7 +20,7 @@ void apply_command_defaults(mrt::sim::SimOptions& options) {
     options.load.from = kStepDefaultFromA;
     options.load.to = kStepDefaultToA;
     options.load.is_step = true;
-  } else if (options.command == "fault") {
+  } else if (options.command == "fault" || options.command == "recover") {
     options.load.from = options.load.to = kFaultDefaultLoadA;
   }
 }
@@ -43,6 +43,7 @@ int main(int argc, char** argv) {
     if (options.command == "drift") return mrt::sim::run_drift(options);
     if (options.command == "fault") return mrt::sim::run_fault(options);
     if (options.command == "regs") return mrt::sim::run_regs(options);
+    if (options.command == "recover") return mrt::sim::run_recover(options);
     if (options.command == "selftest") return mrt::sim::run_selftest(options);
     if (options.command == "help") {
       std::cout << mrt::sim::usage_text();

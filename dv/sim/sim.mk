@@ -40,7 +40,8 @@ NORTL_BIN := $(BUILD)/mrt_sim_nortl
 
 CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
   main.cpp sim_options.cpp delay_line.cpp buck_plant.cpp samplers.cpp apb_master.cpp reg_map.cpp \
-  monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp)
+  monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
+  commands_recover.cpp)
 HEADERS := $(wildcard $(SIM_DIR)/*.h)
 MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp $(MODEL_CPP),$(SIM_DIR)/model_none.cpp)
 MODEL_HEADERS := $(if $(filter 1,$(MODEL)),$(wildcard $(ROOT)/dv/model/*.h))

@@ -151,6 +151,10 @@ FaultSpec parse_fault(const std::string& text) {
       fault.stuck_high = false;
     } else if (item == "persistent") {
       fault.persistent = true;
+    } else if (item.rfind("for=", 0) == 0) {
+      fault.duration_s = parse_time(item.substr(4));
+    } else if (item == "clear=ring") {
+      fault.clear_at_ring = true;
     } else if (item.rfind("code=", 0) == 0) {
       fault.code = static_cast<int>(parse_unsigned(item.substr(5), "code"));
     } else {
@@ -158,18 +162,22 @@ FaultSpec parse_fault(const std::string& text) {
     }
   }
   if (!has_target) throw std::runtime_error("fault '" + text + "' names no phase or replica");
+  if ((fault.duration_s > 0.0 || fault.clear_at_ring) && fault.kind != FaultSpec::Kind::kRingStop) {
+    throw std::runtime_error("only a ring stop takes for= or clear=ring, in '" + text + "'");
+  }
   return fault;
 }
 
 std::string usage_text() {
   return
       "usage: mrt_sim COMMAND [ARG] [options]\n"
-      "commands: startup | step | drift | fault | regs SCRIPT | selftest\n"
+      "commands: startup | step | drift | fault | recover | regs SCRIPT | selftest\n"
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
+      "  --event WHEN:REG.FIELD=VALUE[,...][,commit] (recover, repeatable)\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
       "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C\n"
@@ -266,6 +274,8 @@ SimOptions parse_options(int argc, char** argv) {
       options.rand_init_seed = parse_unsigned(need_value(flag), flag);
     } else if (flag == "--inject") {
       options.faults.push_back(parse_fault(need_value(flag)));
+    } else if (flag == "--event") {
+      options.events.push_back(need_value(flag));
     } else if (flag == "--set") {
       options.settings.push_back(parse_setting(need_value(flag)));
     } else if (flag == "--no-ins-offset") {

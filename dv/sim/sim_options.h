@@ -18,6 +18,10 @@ struct FaultSpec {
   int code = 32;
   bool persistent = false;
   std::string text;
+
+  // A stop that ends: after a duration, or when the line's ring is next enabled
+  double duration_s = 0.0;
+  bool clear_at_ring = false;
 };
 
 // A value or an A:B pair (current or temperature)
@@ -84,6 +88,7 @@ struct SimOptions {
   uint64_t rand_init_seed = 0;
   std::vector<FaultSpec> faults;
   std::vector<FieldSetting> settings;
+  std::vector<std::string> events;
   std::vector<std::string> plusargs;
   bool ins_offset_auto = true;
 
