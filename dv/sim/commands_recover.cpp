@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdlib>
 #include <iostream>
+#include <map>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -220,6 +221,7 @@ class RecoveryRun {
   void check_phase_en(uint64_t end_ps);
   void check_stop(const FaultSpec& fault, uint64_t end_ps);
   void check_cal_start(const Event& event, uint64_t end_ps);
+  void check_shed_boost(const Event& shed, const Event& boost, uint64_t end_ps);
   void check_on_time(uint64_t end_ps);
 
   // Phases expected in fine mode at the end, and since when
@@ -429,8 +431,10 @@ void RecoveryRun::check_stages(uint64_t end_ps) {
 void RecoveryRun::check_phase_en(uint64_t end_ps) {
   const uint32_t initial = session_.phase_mask();
   uint32_t mask = initial;
+  // A commit applies between its write and the read that shows it applied
   struct Apply {
     uint64_t edge;
+    uint64_t written;
     uint32_t mask;
   };
   std::vector<Apply> applies;
@@ -441,7 +445,7 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
       session_.report().fail("PHASE_EN " + event.text, "the commit did not apply within 400 cycles");
       continue;
     }
-    applies.push_back({event.applied_edge, next});
+    applies.push_back({event.applied_edge, event.write_edge, next});
   }
   if (applies.empty()) return;
 
@@ -453,7 +457,7 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
     for (size_t index = 0; index < applies.size(); ++index) {
       const bool was = bit(mask, phase);
       const bool now = bit(applies[index].mask, phase);
-      if (was && !now) cleared = applies[index].edge;
+      if (was && !now) cleared = applies[index].written;
       if (!was && now) spans.push_back({cleared, applies[index].edge});
       mask = applies[index].mask;
     }
@@ -538,6 +542,50 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
         misses.push_back(format("ring turned on at edge %llu before the pulse-done", static_cast<unsigned long long>(ring_on)));
       }
       detail += ring_on ? format(", recalibration from %.3f us", ps_to_us(edge_ps(ring_on))) : ", no recalibration";
+      const bool was_fine = flight != nullptr && flight->launched;
+      const uint64_t out_until = set_edge ? set_edge : end_ps / kClockPeriodPs;
+      if (was_fine && out_until > drained_edge + kStampSlackPs / kClockPeriodPs &&
+          (ring_on == 0 || edge_ps(ring_on - drained_edge) > kStampSlackPs)) {
+        misses.push_back("a fine-mode phase taken out was not recalibrated within 2 us of its pulse-done");
+      }
+
+      // An attempt running at the set: a coarse-only phase keeps it, a fine one aborts it
+      if (set_edge != 0 && PortLog::level_at(ports_.ring(phase), set_edge)) {
+        uint64_t ring_from = 0;
+        uint64_t ring_to = 0;
+        for (const auto& change : ports_.ring(phase)) {
+          if (change.high && change.edge <= set_edge) ring_from = change.edge;
+          if (!change.high && change.edge > set_edge) {
+            ring_to = change.edge;
+            break;
+          }
+        }
+        const PulseRecord* before = pulse_at(phase, clear_edge);
+        const bool coarse = before != nullptr && !before->launched;
+        if (coarse) {
+          detail += format(", attempt kept through the set (%.1f..%.1f us)", ps_to_us(edge_ps(ring_from)),
+                           ring_to ? ps_to_us(edge_ps(ring_to)) : -1.0);
+          if (ring_to == 0 || ring_to - ring_from < kMinAttemptEdges) {
+            misses.push_back(format("coarse-only phase's attempt from edge %llu ended at edge %llu, %llu cycles, shorter "
+                                    "than a full attempt of %llu",
+                                    static_cast<unsigned long long>(ring_from), static_cast<unsigned long long>(ring_to),
+                                    static_cast<unsigned long long>(ring_to ? ring_to - ring_from : 0),
+                                    static_cast<unsigned long long>(kMinAttemptEdges)));
+          } else {
+            const uint64_t passed = session_.first_bit_set(session_.cal_results(), field_lsb_passed() + phase, edge_ps(ring_to));
+            const auto later = pulses_of(phase, edge_ps(ring_to), end_ps);
+            const bool fine = std::any_of(later.begin(), later.end(), [](const PulseRecord* pulse) { return pulse->launched; });
+            if (passed == 0 || !fine) misses.push_back("the attempt kept through the set did not return the phase to fine mode");
+          }
+        } else {
+          detail += format(", attempt aborted at the set after %.3f us", ring_to ? ps_to_us(edge_ps(ring_to - set_edge)) : -1.0);
+          if (ring_to == 0 || edge_ps(ring_to - set_edge) > kStampSlackPs) {
+            misses.push_back("the recalibration of a fine-mode phase was not aborted at the set");
+          }
+          const auto back = pulses_of(phase, edge_ps(set_edge), end_ps);
+          if (!back.empty() && !back.front()->launched) misses.push_back("a phase with a passed trim returned coarse-only");
+        }
+      }
 
       // Return after the set: in rotation again, fine once its line has passed
       if (set_edge != 0) {
@@ -571,7 +619,7 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
   const std::string name = format("stop phase %d", phase);
   const LineDriver& driver = bench().driver(phase);
   const uint64_t cleared = driver.stop_clear_ps();
-  const bool transient = cleared != kNever;
+  const bool transient = cleared != kNever || fault.clear_at_ring || fault.duration_s > 0.0;
   const int bad_cause = fault.stuck_high ? kCauseEopEarly : kCauseEopMissing;
 
   // Bad pulses: launched pulses that end on the clock, not on the line
@@ -783,6 +831,69 @@ void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
   session_.report().check("CAL_CTRL start with the rail on", misses.empty(), detail, misses);
 }
 
+// A shed committed inside the last pulse of the highest active phase and a
+// boost before its pulse-done: the phase stays in rotation
+void RecoveryRun::check_shed_boost(const Event& shed, const Event& boost, uint64_t end_ps) {
+  uint32_t active = 0;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    if (PortLog::level_at(ports_.stage(phase), shed.write_edge)) active |= 1u << phase;
+  }
+  int phase = -1;
+  for (int index = kNumPhases - 1; index >= 0 && phase < 0; --index) {
+    if (bit(active, index)) phase = index;
+  }
+  const std::string name = "shed and boost add inside one pulse";
+  if (phase < 0) {
+    session_.report().fail(name, "no phase was active at the shed");
+    return;
+  }
+
+  // Boost shows as starts of several phases at one edge
+  uint64_t boost_edge = 0;
+  std::map<uint64_t, int> starts;
+  for (const auto& pulse : session_.bench().pulses().pulses()) {
+    if (pulse.start_edge >= boost.write_edge && ++starts[pulse.start_edge] == 2) {
+      boost_edge = pulse.start_edge;
+      break;
+    }
+  }
+  const PulseRecord* flight = pulse_at(phase, shed.write_edge);
+  const bool in_flight = flight != nullptr && flight->done_known && flight->done_edge > shed.write_edge;
+  std::vector<std::string> misses;
+  if (!in_flight) {
+    misses.push_back(format("the shed at edge %llu missed phase %d's pulse, so the case did not arise",
+                            static_cast<unsigned long long>(shed.write_edge), phase));
+  } else if (boost_edge == 0 || boost_edge > flight->done_edge) {
+    misses.push_back(format("boost %s, after the pulse-done at edge %llu, so the case did not arise",
+                            boost_edge ? format("at edge %llu", static_cast<unsigned long long>(boost_edge)).c_str() : "never seen",
+                            static_cast<unsigned long long>(flight->done_edge)));
+  } else {
+    for (const auto& change : ports_.stage(phase)) {
+      if (!change.high && change.edge >= shed.write_edge && edge_ps(change.edge) < end_ps) {
+        misses.push_back(format("phase %d stage enable fell at edge %llu", phase, static_cast<unsigned long long>(change.edge)));
+        break;
+      }
+    }
+    for (const auto& change : ports_.ring(phase)) {
+      if (change.high && change.edge >= shed.write_edge) {
+        misses.push_back(format("phase %d ring turned on at edge %llu, so a recalibration started", phase,
+                                static_cast<unsigned long long>(change.edge)));
+        break;
+      }
+    }
+    const double gap = widest_gap(phase, edge_ps(flight->start_edge), end_ps);
+    if (gap > 2.0 * session_.tsw_ps()) misses.push_back(format("phase %d had no pulse for %.3f us", phase, gap * 1e-6));
+  }
+  session_.report().check(name, misses.empty(),
+                          format("phase %d pulse from edge %llu to its pulse-done at %llu, shed committed at %llu, boost "
+                                 "starts at %llu",
+                                 phase, flight ? static_cast<unsigned long long>(flight->start_edge) : 0ULL,
+                                 flight ? static_cast<unsigned long long>(flight->done_edge) : 0ULL,
+                                 static_cast<unsigned long long>(shed.write_edge),
+                                 static_cast<unsigned long long>(boost_edge)),
+                          misses);
+}
+
 // Every phase in fine mode within +/-1 fine LSB once it is back
 void RecoveryRun::check_on_time(uint64_t end_ps) {
   const uint64_t pgood = bench().rail().pgood_rise_ps();
@@ -826,8 +937,16 @@ void RecoveryRun::check(uint64_t end_ps) {
     if (fault.kind == FaultSpec::Kind::kRingStop && fault.line < kNumPhases) check_stop(fault, end_ps);
   }
   check_phase_en(end_ps);
+  const Event* shed = nullptr;
   for (const auto& event : events_) {
     if (event.reg == "CAL_CTRL") check_cal_start(event, end_ps);
+    if (event.reg == "SHED_CFG" && shed == nullptr && session_.field_of("SHED_CFG", "SHED_THRESHOLD", event.word) > 0) {
+      shed = &event;
+    }
+    if (event.reg == "BOOST_CFG" && shed != nullptr && session_.field_of("BOOST_CFG", "ON", event.word) == 0) {
+      check_shed_boost(*shed, event, end_ps);
+      shed = nullptr;
+    }
   }
   check_stages(end_ps);
   check_on_time(end_ps);
