@@ -451,21 +451,26 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
 
   for (int phase = 0; phase < session_.enabled_phases(); ++phase) {
     // Spans in which the bit was clear: the commit's write edge to the set's applied edge
-    std::vector<std::pair<uint64_t, uint64_t>> spans;
+    struct Span {
+      uint64_t clear_edge;
+      uint64_t set_edge;
+      uint64_t set_written;
+    };
+    std::vector<Span> spans;
     mask = initial;
     uint64_t cleared = 0;
     for (size_t index = 0; index < applies.size(); ++index) {
       const bool was = bit(mask, phase);
       const bool now = bit(applies[index].mask, phase);
       if (was && !now) cleared = applies[index].written;
-      if (!was && now) spans.push_back({cleared, applies[index].edge});
+      if (!was && now) spans.push_back({cleared, applies[index].edge, applies[index].written});
       mask = applies[index].mask;
     }
-    if (!bit(mask, phase) && bit(initial, phase)) spans.push_back({cleared, 0});
+    if (!bit(mask, phase) && bit(initial, phase)) spans.push_back({cleared, 0, 0});
 
     for (const auto& span : spans) {
-      const uint64_t clear_edge = span.first;
-      const uint64_t set_edge = span.second;
+      const uint64_t clear_edge = span.clear_edge;
+      const uint64_t set_edge = span.set_edge;
       const std::string name = format("PHASE_EN phase %d out at %.3f us", phase, ps_to_us(edge_ps(clear_edge)));
       std::vector<std::string> misses;
 
@@ -550,12 +555,13 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
       }
 
       // An attempt running at the set: a coarse-only phase keeps it, a fine one aborts it
-      if (set_edge != 0 && PortLog::level_at(ports_.ring(phase), set_edge)) {
+      const uint64_t set_written = span.set_written;
+      if (set_edge != 0 && PortLog::level_at(ports_.ring(phase), set_written)) {
         uint64_t ring_from = 0;
         uint64_t ring_to = 0;
         for (const auto& change : ports_.ring(phase)) {
-          if (change.high && change.edge <= set_edge) ring_from = change.edge;
-          if (!change.high && change.edge > set_edge) {
+          if (change.high && change.edge <= set_written) ring_from = change.edge;
+          if (!change.high && change.edge > set_written) {
             ring_to = change.edge;
             break;
           }
@@ -578,8 +584,8 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
             if (passed == 0 || !fine) misses.push_back("the attempt kept through the set did not return the phase to fine mode");
           }
         } else {
-          detail += format(", attempt aborted at the set after %.3f us", ring_to ? ps_to_us(edge_ps(ring_to - set_edge)) : -1.0);
-          if (ring_to == 0 || edge_ps(ring_to - set_edge) > kStampSlackPs) {
+          detail += format(", attempt aborted %.3f us after the set", ring_to ? ps_to_us(edge_ps(ring_to - set_written)) : -1.0);
+          if (ring_to == 0 || edge_ps(ring_to - set_written) > kStampSlackPs) {
             misses.push_back("the recalibration of a fine-mode phase was not aborted at the set");
           }
           const auto back = pulses_of(phase, edge_ps(set_edge), end_ps);
