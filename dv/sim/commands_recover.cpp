@@ -624,7 +624,7 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
   const double tsw = session_.tsw_ps();
   const std::string name = format("stop phase %d", phase);
   const LineDriver& driver = bench().driver(phase);
-  const uint64_t cleared = driver.stop_clear_ps();
+  const uint64_t cleared = driver.stop_end_ps();
   const bool transient = cleared != kNever || fault.clear_at_ring || fault.duration_s > 0.0;
   const int bad_cause = fault.stuck_high ? kCauseEopEarly : kCauseEopMissing;
 

@@ -85,7 +85,7 @@ void LineDriver::add_fault(const FaultSpec& fault) {
       stop_fault_ = true;
       stop_high_ = fault.stuck_high;
       stop_at_ps_ = at_ps;
-      if (fault.duration_s > 0.0) stop_clear_ps_ = at_ps + round_ps(fault.duration_s * 1e12);
+      if (fault.duration_s > 0.0) stop_end_ps_ = at_ps + round_ps(fault.duration_s * 1e12);
       stop_clear_at_ring_ = fault.clear_at_ring;
       break;
     case FaultSpec::Kind::kRunaway:
@@ -126,10 +126,10 @@ void LineDriver::set_ring_enable(bool enable, uint64_t now_ps, int trim, double 
   enable_ = enable;
 
   // End a stop that clears as the ring is next enabled
-  if (enable && stop_clear_at_ring_ && stuck_active_ && stop_clear_ps_ == kNever) {
-    stop_clear_ps_ = now_ps;
+  if (enable && stop_clear_at_ring_ && stuck_active_) {
+    stop_end_ps_ = now_ps;
     stuck_active_ = false;
-    stop_cleared_ = true;
+    stop_fault_ = false;
   }
   if (!enable || running_) return;
   if (first_enable_ps_ == kNever) {
@@ -159,8 +159,8 @@ uint64_t LineDriver::next_event_ps() const {
   uint64_t next = kNever;
   if (running_) next = std::min(next, next_toggle_ps_);
   if (!pulse_events_.empty()) next = std::min(next, pulse_events_.front().time_ps);
-  if (stop_fault_ && !stuck_active_ && !stop_cleared_) next = std::min(next, stop_at_ps_);
-  if (stuck_active_) next = std::min(next, stop_clear_ps_);
+  if (stop_fault_ && !stuck_active_) next = std::min(next, stop_at_ps_);
+  if (stop_fault_ && stuck_active_) next = std::min(next, stop_end_ps_);
   next = std::min(next, next_glitch_ps());
   if (glitch_persistent_ && glitch_next_ >= glitch_times_.size() && glitch_start_ps_ != kNever &&
       glitch_restore_ps_ == kNever) {
@@ -170,11 +170,11 @@ uint64_t LineDriver::next_event_ps() const {
 }
 
 void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
-  // Stuck fault takes over both outputs
-  if (stop_fault_ && !stuck_active_ && !stop_cleared_ && now_ps >= stop_at_ps_) stuck_active_ = true;
-  if (stuck_active_ && now_ps >= stop_clear_ps_) {
+  // Stuck fault takes over both outputs until it ends, if it does
+  if (stop_fault_ && !stuck_active_ && now_ps >= stop_at_ps_) stuck_active_ = true;
+  if (stop_fault_ && stuck_active_ && now_ps >= stop_end_ps_) {
     stuck_active_ = false;
-    stop_cleared_ = true;
+    stop_fault_ = false;
   }
 
   // Pulse path
@@ -229,12 +229,11 @@ void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
 
 double LineDriver::fault_delay_ps(uint64_t launch_ps, double delay_ps) const {
   if (!stop_fault_ || static_cast<double>(stop_at_ps_) > static_cast<double>(launch_ps) + delay_ps) return delay_ps;
+  if (launch_ps >= stop_end_ps_) return delay_ps;
 
-  // A stop that has cleared shows the line's own level again
-  const double end = static_cast<double>(launch_ps) + delay_ps;
-  if (stop_clear_ps_ != kNever && static_cast<double>(stop_clear_ps_) <= end) {
-    if (stop_clear_ps_ <= stop_at_ps_ || stop_clear_ps_ <= launch_ps) return delay_ps;
-    if (!stop_high_) return static_cast<double>(stop_clear_ps_ - launch_ps);
+  // A stuck-low line that runs again before this end of pulse shows it then
+  if (!stop_high_ && static_cast<double>(stop_end_ps_) <= static_cast<double>(launch_ps) + delay_ps) {
+    return static_cast<double>(stop_end_ps_ - launch_ps);
   }
   if (!stop_high_) return std::numeric_limits<double>::infinity();
   return stop_at_ps_ > launch_ps ? static_cast<double>(stop_at_ps_ - launch_ps) : 0.0;

@@ -15,12 +15,12 @@ struct FaultSpec {
   bool has_time = false;
   double time_s = 0.0;
   bool stuck_high = false;
+  double duration_s = 0.0;
   int code = 32;
   bool persistent = false;
   std::string text;
 
-  // A stop that ends: after a duration, or when the line's ring is next enabled
-  double duration_s = 0.0;
+  // A stop that ends when the line's ring is next enabled
   bool clear_at_ring = false;
 };
 
