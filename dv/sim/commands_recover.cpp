@@ -50,10 +50,6 @@ bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
 
 uint64_t to_ps(double seconds) { return static_cast<uint64_t>(std::llround(seconds * 1e12)); }
 
-int field_lsb_passed() {
-  const RegisterMap& map = RegisterMap::instance();
-  return map.field(map.at("CAL_RESULT"), "PASSED")->lsb;
-}
 
 struct Change {
   uint64_t edge = 0;
@@ -233,6 +229,7 @@ class RecoveryRun {
 
   double widest_gap(int phase, uint64_t from_ps, uint64_t to_ps) const;
   uint64_t software_start(int phase, uint64_t after_ps) const;
+  uint64_t attempt_pass(int line, uint64_t after_ps);
 };
 
 uint64_t RecoveryRun::write_event(Event& event) {
@@ -364,6 +361,30 @@ double RecoveryRun::widest_gap(int phase, uint64_t from_ps, uint64_t to_ps) cons
   for (const auto* pulse : pulses_of(phase, from_ps, to_ps)) measure(pulse->rise_ps);
   if (to_ps > last) measure(to_ps);
   return widest;
+}
+
+// End of the first attempt ending after a time with no cause logged for it,
+// when CAL_TABLE shows the line's last attempt passed. CAL_RESULT.PASSED
+// stays set from the startup pass, so it cannot show a later one.
+uint64_t RecoveryRun::attempt_pass(int line, uint64_t after_ps) {
+  uint32_t table = 0;
+  const std::string name = "CAL_TABLE[" + std::to_string(line) + "]";
+  if (!session_.read(name, table) || session_.field_of(name, "PASSED", table) == 0) return 0;
+  uint64_t start = 0;
+  for (const auto& change : ports_.ring(line)) {
+    if (change.high) {
+      start = change.edge;
+      continue;
+    }
+    if (start == 0 || edge_ps(change.edge) < after_ps) continue;
+    bool failed = false;
+    for (const auto& entry : session_.log()) {
+      failed = failed || (entry.source == kSourceLine && entry.index == line && entry.seen_ps >= edge_ps(start) &&
+                          entry.seen_ps <= edge_ps(change.edge) + kStampSlackPs);
+    }
+    if (!failed) return edge_ps(change.edge);
+  }
+  return 0;
 }
 
 // First CAL_CTRL start that names the phase after a time
@@ -578,7 +599,7 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
                                     static_cast<unsigned long long>(ring_to ? ring_to - ring_from : 0),
                                     static_cast<unsigned long long>(kMinAttemptEdges)));
           } else {
-            const uint64_t passed = session_.first_bit_set(session_.cal_results(), field_lsb_passed() + phase, edge_ps(ring_to));
+            const uint64_t passed = attempt_pass(phase, edge_ps(ring_to));
             const auto later = pulses_of(phase, edge_ps(ring_to), end_ps);
             const bool fine = std::any_of(later.begin(), later.end(), [](const PulseRecord* pulse) { return pulse->launched; });
             if (passed == 0 || !fine) misses.push_back("the attempt kept through the set did not return the phase to fine mode");
@@ -729,7 +750,7 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
   // Keeps switching coarse-only through the attempt and after, up to any software start
   const uint64_t software = software_start(phase, fallback_ps);
   const uint64_t limit = software ? software : end_ps;
-  const uint64_t passed_ps = session_.first_bit_set(session_.cal_results(), field_lsb_passed() + phase, fallback_ps);
+  const uint64_t passed_ps = attempt_pass(phase, fallback_ps);
   uint64_t fine_back = 0;
   for (const auto* pulse : pulses_of(phase, fallback_ps, limit)) {
     if (pulse->launched) {
@@ -810,7 +831,7 @@ void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
         break;
       }
     }
-    const uint64_t passed = session_.first_bit_set(session_.cal_results(), field_lsb_passed() + phase, event.done_ps);
+    const uint64_t passed = attempt_pass(phase, event.done_ps);
     const uint64_t fine = [&]() -> uint64_t {
       for (const auto* pulse : pulses_of(phase, event.done_ps, end_ps)) {
         if (pulse->launched) return pulse->rise_ps;
@@ -818,7 +839,7 @@ void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
       return 0;
     }();
     if (ring_start == 0) misses.push_back(format("phase %d: no attempt started", phase));
-    if (passed == 0) misses.push_back(format("phase %d: CAL_RESULT.PASSED never set after the start", phase));
+    if (passed == 0) misses.push_back(format("phase %d: no attempt passed after the start", phase));
     if (fine == 0) misses.push_back(format("phase %d: never back in fine mode", phase));
     if (fine != 0) {
       fine_from_ps_[phase] = std::max(fine_from_ps_[phase], fine);

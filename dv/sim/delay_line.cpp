@@ -129,7 +129,7 @@ void LineDriver::set_ring_enable(bool enable, uint64_t now_ps, int trim, double 
   if (enable && stop_clear_at_ring_ && stuck_active_) {
     stop_end_ps_ = now_ps;
     stuck_active_ = false;
-    stop_fault_ = false;
+    stop_over_ = true;
   }
   if (!enable || running_) return;
   if (first_enable_ps_ == kNever) {
@@ -159,8 +159,8 @@ uint64_t LineDriver::next_event_ps() const {
   uint64_t next = kNever;
   if (running_) next = std::min(next, next_toggle_ps_);
   if (!pulse_events_.empty()) next = std::min(next, pulse_events_.front().time_ps);
-  if (stop_fault_ && !stuck_active_) next = std::min(next, stop_at_ps_);
-  if (stop_fault_ && stuck_active_) next = std::min(next, stop_end_ps_);
+  if (stop_fault_ && !stuck_active_ && !stop_over_) next = std::min(next, stop_at_ps_);
+  if (stuck_active_) next = std::min(next, stop_end_ps_);
   next = std::min(next, next_glitch_ps());
   if (glitch_persistent_ && glitch_next_ >= glitch_times_.size() && glitch_start_ps_ != kNever &&
       glitch_restore_ps_ == kNever) {
@@ -171,10 +171,10 @@ uint64_t LineDriver::next_event_ps() const {
 
 void LineDriver::fire(uint64_t now_ps, int trim, double temp_c) {
   // Stuck fault takes over both outputs until it ends, if it does
-  if (stop_fault_ && !stuck_active_ && now_ps >= stop_at_ps_) stuck_active_ = true;
-  if (stop_fault_ && stuck_active_ && now_ps >= stop_end_ps_) {
+  if (stop_fault_ && !stuck_active_ && !stop_over_ && now_ps >= stop_at_ps_) stuck_active_ = true;
+  if (stuck_active_ && now_ps >= stop_end_ps_) {
     stuck_active_ = false;
-    stop_fault_ = false;
+    stop_over_ = true;
   }
 
   // Pulse path

@@ -127,6 +127,9 @@ class LineDriver {
   bool stuck_active_ = false;
   bool stop_clear_at_ring_ = false;
 
+  // The model asks for the delay of a launch after the stop may have ended
+  bool stop_over_ = false;
+
   bool runaway_fault_ = false;
   uint64_t runaway_at_ps_ = kNever;
 
