@@ -614,6 +614,33 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
         }
       }
 
+      // Replica deltas while out, from the end of its recalibration to its first start back
+      const uint64_t recal_end = [&]() -> uint64_t {
+        for (const auto& change : ports_.ring(phase)) {
+          if (!change.high && ring_on != 0 && change.edge > ring_on) return change.edge;
+        }
+        return 0;
+      }();
+      const auto first_back = set_edge ? pulses_of(phase, edge_ps(set_edge), end_ps) : std::vector<const PulseRecord*>{};
+      if (recal_end != 0 && !first_back.empty() && attempt_pass(phase, edge_ps(recal_end)) == edge_ps(recal_end) &&
+          first_back.front()->launched) {
+        const uint64_t from = edge_ps(recal_end) + kClockPeriodPs;
+        const uint64_t to = first_back.front()->rise_ps;
+        int replica = 0;
+        int own = 0;
+        for (const auto& change : bench().pulses().trim_changes()) {
+          if (change.time_ps <= from || change.time_ps >= to) continue;
+          if (change.line == kReplicaIndex) replica += change.to - change.from;
+          if (change.line == phase) own += change.to - change.from;
+        }
+        detail += format(", replica moved %+d and the phase %+d while out", replica, own);
+        if (replica != own) {
+          misses.push_back(format("the replica moved %+d codes while the phase was out after its recalibration, the "
+                                  "phase's trim %+d before its first start back",
+                                  replica, own));
+        }
+      }
+
       // Return after the set: in rotation again, fine once its line has passed
       if (set_edge != 0) {
         const auto back = pulses_of(phase, edge_ps(set_edge), end_ps);
