@@ -217,7 +217,7 @@ class RecoveryRun {
   void check_phase_en(uint64_t end_ps);
   void check_stop(const FaultSpec& fault, uint64_t end_ps);
   void check_cal_start(const Event& event, uint64_t end_ps);
-  void check_shed_boost(const Event& shed, const Event& boost, uint64_t end_ps);
+  void check_shed_boost(const Event& shed, const Event* boost, uint64_t end_ps);
   void check_on_time(uint64_t end_ps);
 
   // Phases expected in fine mode at the end, and since when
@@ -886,8 +886,9 @@ void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
 }
 
 // A shed committed inside the last pulse of the highest active phase and a
-// boost before its pulse-done: the phase stays in rotation
-void RecoveryRun::check_shed_boost(const Event& shed, const Event& boost, uint64_t end_ps) {
+// boost before its pulse-done: the phase stays in rotation. Without a boost
+// the phase leaves at its pulse-done and is recalibrated.
+void RecoveryRun::check_shed_boost(const Event& shed, const Event* boost, uint64_t end_ps) {
   uint32_t active = 0;
   for (int phase = 0; phase < kNumPhases; ++phase) {
     if (PortLog::level_at(ports_.stage(phase), shed.write_edge)) active |= 1u << phase;
@@ -896,7 +897,7 @@ void RecoveryRun::check_shed_boost(const Event& shed, const Event& boost, uint64
   for (int index = kNumPhases - 1; index >= 0 && phase < 0; --index) {
     if (bit(active, index)) phase = index;
   }
-  const std::string name = "shed and boost add inside one pulse";
+  const std::string name = boost ? "shed and boost add inside one pulse" : "shed inside one pulse";
   if (phase < 0) {
     session_.report().fail(name, "no phase was active at the shed");
     return;
@@ -906,7 +907,8 @@ void RecoveryRun::check_shed_boost(const Event& shed, const Event& boost, uint64
   uint64_t boost_edge = 0;
   std::map<uint64_t, int> starts;
   for (const auto& pulse : session_.bench().pulses().pulses()) {
-    if (pulse.start_edge >= boost.write_edge && ++starts[pulse.start_edge] == 2) {
+    if (boost == nullptr) break;
+    if (pulse.start_edge >= boost->write_edge && ++starts[pulse.start_edge] == 2) {
       boost_edge = pulse.start_edge;
       break;
     }
@@ -917,6 +919,29 @@ void RecoveryRun::check_shed_boost(const Event& shed, const Event& boost, uint64
   if (!in_flight) {
     misses.push_back(format("the shed at edge %llu missed phase %d's pulse, so the case did not arise",
                             static_cast<unsigned long long>(shed.write_edge), phase));
+  } else if (boost == nullptr) {
+    uint64_t fall = 0;
+    for (const auto& change : ports_.stage(phase)) {
+      if (!change.high && change.edge >= shed.write_edge) {
+        fall = change.edge;
+        break;
+      }
+    }
+    uint64_t ring_on = 0;
+    for (const auto& change : ports_.ring(phase)) {
+      if (change.high && change.edge >= shed.write_edge) {
+        ring_on = change.edge;
+        break;
+      }
+    }
+    if (fall == 0 || fall < flight->done_edge) {
+      misses.push_back(format("phase %d stage enable %s", phase,
+                              fall ? format("fell at edge %llu, before the pulse-done", static_cast<unsigned long long>(fall)).c_str()
+                                   : "never fell"));
+    }
+    if (ring_on == 0 || ring_on < flight->done_edge) misses.push_back(format("phase %d was not recalibrated after its pulse-done", phase));
+    const auto later = pulses_of(phase, edge_ps(flight->done_edge), fall ? edge_ps(fall) + session_.tsw_ps() : end_ps);
+    if (!later.empty()) misses.push_back(format("phase %d started again at edge %llu", phase, static_cast<unsigned long long>(later.front()->start_edge)));
   } else if (boost_edge == 0 || boost_edge > flight->done_edge) {
     misses.push_back(format("boost %s, after the pulse-done at edge %llu, so the case did not arise",
                             boost_edge ? format("at edge %llu", static_cast<unsigned long long>(boost_edge)).c_str() : "never seen",
@@ -998,10 +1023,11 @@ void RecoveryRun::check(uint64_t end_ps) {
       shed = &event;
     }
     if (event.reg == "BOOST_CFG" && shed != nullptr && session_.field_of("BOOST_CFG", "ON", event.word) == 0) {
-      check_shed_boost(*shed, event, end_ps);
+      check_shed_boost(*shed, &event, end_ps);
       shed = nullptr;
     }
   }
+  if (shed != nullptr) check_shed_boost(*shed, nullptr, end_ps);
   check_stages(end_ps);
   check_on_time(end_ps);
   check_rail(end_ps);
