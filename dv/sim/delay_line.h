@@ -95,6 +95,7 @@ class LineDriver {
   bool eop_level() const;
   bool ring_running() const { return running_; }
   bool stuck() const { return stuck_active_; }
+  uint64_t stop_end_ps() const { return stop_end_ps_; }
   uint64_t ring_edges() const { return rising_edges_; }
   uint64_t glitch_edges() const { return glitch_edges_applied_; }
   uint64_t first_enable_ps() const { return first_enable_ps_; }
@@ -129,6 +130,10 @@ class LineDriver {
   uint64_t stop_at_ps_ = kNever;
   uint64_t stop_end_ps_ = kNever;
   bool stuck_active_ = false;
+  bool stop_clear_at_ring_ = false;
+
+  // The model asks for the delay of a launch after the stop may have ended
+  bool stop_over_ = false;
 
   bool runaway_fault_ = false;
   uint64_t runaway_at_ps_ = kNever;

@@ -19,6 +19,9 @@ struct FaultSpec {
   int code = 32;
   bool persistent = false;
   std::string text;
+
+  // A stop that ends when the line's ring is next enabled
+  bool clear_at_ring = false;
 };
 
 // A value or an A:B pair (current or temperature)
@@ -101,6 +104,7 @@ struct SimOptions {
   std::vector<FaultSpec> faults;
   std::vector<FieldSetting> settings;
   std::vector<TimedSetting> timed_settings;
+  std::vector<std::string> events;
   std::vector<std::string> plusargs;
   bool ins_offset_auto = true;
 
