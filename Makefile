@@ -41,7 +41,7 @@ FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
 
-.PHONY: help lint lint-waivers elab test synth pnr formal coverage mutants clean
+.PHONY: help lint lint-waivers elab test synth pnr pulse-gate formal coverage mutants clean
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the four shipped builds"
@@ -52,6 +52,9 @@ help:
 	@echo "make mutants    the mutant shares of the units (dv/mutants/tests.txt)"
 	@echo "make synth      synthesis of the full build against the ASAP7 slow corner"
 	@echo "make pnr        place and route, then equivalence of the routed netlist"
+	@echo "make pulse-gate one-cell pulse gate on every phase of the synthesized netlist"
+	@echo "make gate-test  top_coarse_600k on the synthesized netlist"
+	@echo "make gate-reset the synthesized netlist leaves reset from unknown values"
 
 # Lint
 
@@ -140,6 +143,10 @@ formal:
 
 mutants:
 	@$(RUN_TESTS) --jobs 2 dv/mutants/tests.txt
+
+# One-cell pulse gate on every phase
+pulse-gate: synth
+	@python3 syn/check_pulse_gate.py --netlist $(SYNTH_DIR)/$(TOP).v $(addprefix --lib ,$(SLOW_LIBS))
 
 clean:
 	rm -rf build
