@@ -58,7 +58,8 @@ read_sdc $sdc
 # for what the estimate misses, for under 0.1% more area.
 set_layout_estimate -figures {aim 0.92}
 
-synthesize
+# Keep the inner stages, which guide eqcheck
+synthesize -stages $out_dir/stages
 
 # Netlist and reports
 write_netlist $out_dir/$top.v

@@ -15,6 +15,8 @@ TOOLS_DIR := $(CURDIR)/tools
 SDC_FILE := $(CURDIR)/syn/mrt_top.sdc
 LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
 LAYOUT_REPORT := $(CURDIR)/syn/pnr_report.py
+PULSE_GATE_CHECK := $(CURDIR)/syn/check_pulse_gate.py
+ROUTED_NETLIST := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
 
 # Corners of syn/config.mk, by the names that the layout reports give them
 LAYOUT_CORNERS := slow=WC fast=BC
@@ -87,6 +89,16 @@ pnr: synth
 	  || { tail -n 60 $(PNR_DIR).log; echo "pnr: FAILED, see $(PNR_DIR).log"; exit 1; }
 	@python3 $(LAYOUT_REPORT) --reports $(PNR_DIR)/reports/asap7/$(TOP)/base \
 	  --logs $(PNR_DIR)/logs/asap7/$(TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS))
+	@python3 $(PULSE_GATE_CHECK) --allow-buffers --netlist $(ROUTED_NETLIST) $(addprefix --lib ,$(SLOW_LIBS))
+	@$(MAKE) --no-print-directory pnr-equiv
+
+# Equivalence of the routed netlist and the RTL
+.PHONY: pnr-equiv
+pnr-equiv:
+	@$(call need_tool,$(GATESYN),pnr)
+	@$(call need_tool,$(EQCHECK),pnr)
+	@test -f $(ROUTED_NETLIST) || { echo "pnr: $(ROUTED_NETLIST) is missing"; exit 1; }
+	@test -d $(SYNTH_DIR)/stages || { echo "pnr: $(SYNTH_DIR)/stages is missing"; exit 1; }
 	@echo "pnr: equivalence of the routed netlist and the RTL"
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in
@@ -94,7 +106,8 @@ pnr: synth
 	  --findings $(EQUIV_DIR)/in/ref.found -o $(EQUIV_DIR)/in/ref.v -F $(RTL_LIST) \
 	  > $(EQUIV_DIR)/ref.log 2>&1 \
 	  || { cat $(EQUIV_DIR)/ref.log; echo "pnr: reference FAILED"; exit 1; }
-	@cp $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v $(EQUIV_DIR)/in/routed.v
+	@cp $(ROUTED_NETLIST) $(EQUIV_DIR)/in/routed.v
+	@cp -r $(SYNTH_DIR)/stages $(EQUIV_DIR)/in/stages
 	@{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -108,6 +121,7 @@ pnr: synth
 	  echo "coarse_cells: true"; \
 	  echo "control_rule: off"; \
 	  echo "clock: ['clk_i', $$(for i in 0 1 2 3 4 5 6 7 8; do printf "'dl_ring_clk_i[%d]', " $$i; done | sed 's/, $$//')]"; \
+	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: 3600"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; \
@@ -116,3 +130,57 @@ pnr: synth
 	  || { tail -n 40 run.log; echo "pnr: equivalence FAILED (see $(EQUIV_DIR))"; exit 1; }
 	@tail -n 5 $(EQUIV_DIR)/run.log
 	@echo "pnr: routed netlist proved equal to the RTL"
+
+# Netlist simulation with the ASAP7 cell models
+GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GATE_DIR := $(MRT_BUILD_ROOT)/gate
+POPPY ?= poppy
+CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
+GATE_SIM_SOURCES := $(addprefix $(CURDIR)/dv/sim/, \
+  main.cpp sim_options.cpp delay_line.cpp buck_plant.cpp samplers.cpp apb_master.cpp reg_map.cpp \
+  monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
+  model_link.cpp dut_verilated.cpp) \
+  $(addprefix $(CURDIR)/,$(shell grep -L 'int main' dv/model/*.cpp))
+GATE_TEST := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
+
+define need_netlist
+@test -f $(GATE_NETLIST) || { echo "$(1): $(GATE_NETLIST) is missing"; exit 1; }
+@test -f $(CELL_MODEL_DIR)/empty.v || { echo "$(1): no ASAP7 cell models in $(CELL_MODEL_DIR)"; exit 1; }
+endef
+
+.PHONY: gate-test gate-reset
+
+# mrt_sim built on the netlist, through Poppy's Verilator interface, running
+# top_coarse_600k. Registers without a reset start random, as in the RTL runs.
+gate-test: synth
+	@$(call need_tool,$(POPPY),gate-test)
+	$(call need_netlist,gate-test)
+	@rm -rf $(GATE_DIR)/sim
+	@mkdir -p $(GATE_DIR)/sim
+	@echo "gate-test: building mrt_sim on $(GATE_NETLIST)"
+	@$(POPPY) verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) \
+	  --x-assign unique --x-initial unique -Wno-fatal \
+	  -Mdir $(GATE_DIR)/sim/obj -o $(GATE_DIR)/sim/mrt_sim \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/dv/model -DMRT_ENABLE_TRACKING=1 -DMRT_ENABLE_SHEDDING=1 -DMRT_CHECKERS=0 -DMRT_COVERAGE=0" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  $(CELL_MODELS) $(GATE_NETLIST) $(GATE_SIM_SOURCES) > $(GATE_DIR)/sim/build.log 2>&1 \
+	  || { tail -n 40 $(GATE_DIR)/sim/build.log; echo "gate-test: build FAILED"; exit 1; }
+	@echo "gate-test: mrt_sim $(GATE_TEST)"
+	@$(GATE_DIR)/sim/mrt_sim $(GATE_TEST) > $(GATE_DIR)/sim/top_coarse_600k.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL|Summary)' $(GATE_DIR)/sim/top_coarse_600k.log; \
+	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' $(GATE_DIR)/sim/top_coarse_600k.log; then \
+	    echo "gate-test: top_coarse_600k on the netlist FAILED"; exit 1; fi
+	@echo "gate-test: top_coarse_600k passes on the netlist"
+
+# Four-state run from unknown values, cell timing off
+gate-reset: synth
+	@$(call need_tool,$(POPPY),gate-reset)
+	$(call need_netlist,gate-reset)
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "gate-reset: $(GATE_NETLIST) from unknown values"
+	@cd $(GATE_DIR)/reset && $(POPPY) sim -nospecify $(CELL_MODELS) $(GATE_NETLIST) \
+	  $(CURDIR)/dv/gate/mrt_gate_reset_tb.sv --top mrt_gate_reset_tb --seed 1 > run.log 2>&1; \
+	  status=$$?; cat run.log; \
+	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' run.log; then \
+	    echo "gate-reset: FAILED"; exit 1; fi
