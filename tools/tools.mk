@@ -142,7 +142,9 @@ GATE_SIM_SOURCES := $(addprefix $(CURDIR)/dv/sim/, \
   monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
   model_link.cpp dut_verilated.cpp) \
   $(addprefix $(CURDIR)/,$(shell grep -L 'int main' dv/model/*.cpp))
-GATE_TEST := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
+GATE_TEST_NAMES := top_coarse_600k top_rand_init
+GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
+GATE_TEST_top_rand_init := startup --phases 8 --vout 0.8 --rand-init 7 --until 500us
 
 define need_netlist
 @test -f $(GATE_NETLIST) || { echo "$(1): $(GATE_NETLIST) is missing"; exit 1; }
@@ -151,8 +153,9 @@ endef
 
 .PHONY: gate-test gate-reset
 
-# mrt_sim built on the netlist, through Poppy's Verilator interface, running
-# top_coarse_600k. Registers without a reset start random, as in the RTL runs.
+# mrt_sim on the netlist, built through Poppy's Verilator interface
+# Registers without a reset start as the harness sets them (zero unless a run
+# gives --rand-init), as in the RTL runs.
 gate-test: synth
 	@$(call need_tool,$(POPPY),gate-test)
 	$(call need_netlist,gate-test)
@@ -166,12 +169,15 @@ gate-test: synth
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(CELL_MODELS) $(GATE_NETLIST) $(GATE_SIM_SOURCES) > $(GATE_DIR)/sim/build.log 2>&1 \
 	  || { tail -n 40 $(GATE_DIR)/sim/build.log; echo "gate-test: build FAILED"; exit 1; }
-	@echo "gate-test: mrt_sim $(GATE_TEST)"
-	@$(GATE_DIR)/sim/mrt_sim $(GATE_TEST) > $(GATE_DIR)/sim/top_coarse_600k.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL|Summary)' $(GATE_DIR)/sim/top_coarse_600k.log; \
-	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' $(GATE_DIR)/sim/top_coarse_600k.log; then \
-	    echo "gate-test: top_coarse_600k on the netlist FAILED"; exit 1; fi
-	@echo "gate-test: top_coarse_600k passes on the netlist"
+	@fail=0; \
+	$(foreach test,$(GATE_TEST_NAMES), \
+	  echo "gate-test: $(test): mrt_sim $(GATE_TEST_$(test))"; \
+	  status=0; $(GATE_DIR)/sim/mrt_sim $(GATE_TEST_$(test)) > $(GATE_DIR)/sim/$(test).log 2>&1 || status=$$?; \
+	  grep -E '^(PASS|FAIL|Summary)' $(GATE_DIR)/sim/$(test).log || true; \
+	  if [ $$status -eq 0 ] && grep -qx 'TEST PASSED' $(GATE_DIR)/sim/$(test).log; then \
+	    echo "gate-test: $(test) passes on the netlist"; \
+	  else echo "gate-test: $(test) on the netlist FAILED"; fail=1; fi;) \
+	[ $$fail -eq 0 ] || { echo "gate-test: FAILED"; exit 1; }
 
 # Four-state run from unknown values, cell timing off
 gate-reset: synth
