@@ -53,7 +53,7 @@ help:
 	@echo "make synth      synthesis of the full build against the ASAP7 slow corner"
 	@echo "make pnr        place and route, then equivalence of the routed netlist"
 	@echo "make pulse-gate one-cell pulse gate on every phase of the synthesized netlist"
-	@echo "make gate-test  top_coarse_600k on the synthesized netlist"
+	@echo "make gate-test  top_coarse_600k and top_rand_init on the synthesized netlist"
 	@echo "make gate-reset the synthesized netlist leaves reset from unknown values"
 
 # Lint

@@ -89,7 +89,15 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 | `make coverage` | tests with line and branch coverage |
 | `make mutants` | the mutant table |
 | `make synth` | synthesis of the full design at 400 MHz |
-| `make pnr` | place and route at the slow and fast corners, the layout report check and the equivalence of the routed netlist |
+| `make pnr` | place and route of the full design at the slow and fast corners, the layout report check, the pulse gate check on the routed netlist and the equivalence of the routed netlist |
+| `make pulse-gate` | checks that each phase's pulse gate is one cell in the synthesized netlist |
+| `make gate-test` | `top_coarse_600k` and `top_rand_init` on the synthesized netlist |
+| `make gate-reset` | the synthesized netlist from unknown state through reset |
+
+`make pnr` places and routes the full design in one piece, from the
+constraints in `syn/mrt_top.sdc` and the settings in `syn/config.mk`. It runs
+outside CI. `JOBS` sets the number of cores that it uses, for example
+`make pnr JOBS=4`.
 
 `mrt_sim` is built by `make -f dv/sim/sim.mk` into `build/sim/mrt_sim` and
 takes the commands that `dv/sim/README.rst` describes, for example:
@@ -120,6 +128,11 @@ with it. The targets are the requirements' figures.
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
 | Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
+| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +169.4 ps (BC), worst hold slack +58.0 ps (WC) and +28.4 ps (BC); 48,909 cells without fill, 7,214 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
+| Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
+| Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
+| Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model | one top-level test passes | `make gate-test` |
+| Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release | every control output known | `make gate-reset` |
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
@@ -136,17 +149,24 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   test reaches m022 (a timestamp written across a 256 us boundary), m025 (a
   queued delta applied outside its slot), m026 (a glitch on a phase's verify
   window), or m028 and m030 (the glitch differences of tracking and verify).
-- The design has not been placed and routed at full size, so `make pnr` has
-  not been run on it: there are no slack figures after layout at either
-  corner, and no routed netlist has been proved equal to the RTL. The
-  synthesis figures above are timed before layout, with synthesis aimed at
-  92% of the period to leave room for the layout (`tools/README.rst`).
-- The layout report check (`syn/pnr_report.py`) and the sign-off step that
-  writes the slack of each corner have been run through the stock flow on a
-  small design only, and the check on sample reports (`pnr_report_reader`).
-  No report with a router DRC violation has been seen, so the check counts
-  lines that begin with `violation type:` and fails on any other line that
-  it does not understand.
+- The layout slack figures are timed on wires extracted from the routed layout with
+  the PDK's one set of extraction rules, which serves both corners, so the RC
+  spread between the corners is not modelled.
+- The routed netlist is proved equal to the RTL with registers matched freely
+  and the glitch rule off, because the design has ten clocks. Glitches on
+  clocks and resets and the ring clock crossings are therefore not checked by
+  the proof. They rest on the synchronizers of the RTL and the bounds in the
+  constraints.
+- `make gate-test` and `make gate-reset` run the synthesized netlist with the
+  PDK's cell models and no cell timing. The routed netlist has not been
+  simulated, and no simulation with back-annotated delays has been run.
+  `make gate-reset` holds every input low and the ring clocks stopped, so it
+  shows reset behaviour only, with no APB traffic and the rail off.
+- The layout report check (`syn/pnr_report.py`) has only seen reports with no
+  router DRC violation. It counts lines that begin with `violation type:` and
+  fails on any other line that it does not understand.
+- `make pnr`, `make pulse-gate`, `make gate-test` and `make gate-reset` are not
+  part of CI.
 - The reference model does not predict protection responses, the cause log's
   timing, the end of calibration or add and shed decisions. It follows them
   from the ports and STATUS reads and reports every resynchronization.
