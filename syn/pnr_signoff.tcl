@@ -25,3 +25,29 @@ foreach corner $::env(CORNERS) {
 
 close $signoff
 puts "Sign-off figures written to $signoff_file"
+
+# Record the delay of each pulse gate path
+# The port delays are taken off, so each figure is the gate with its port
+# buffers and wires, the part that adds to the on-time of its phase.
+set gate_file $::env(REPORTS_DIR)/6_pulse_gate.rpt
+set gate_report [open $gate_file w]
+set phases [llength [get_ports dl_eop_i*]]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set figures {}
+    for {set phase 0} {$phase < $phases} {incr phase} {
+      set ends [find_timing_paths -path_delay $delay -scenes $corner \
+        -from [get_ports "dl_eop_i\[$phase\]"] -to [get_ports "ps_pwm_o\[$phase\]"]]
+      if {[llength $ends] == 0} {
+        lappend figures none
+      } else {
+        set path [[lindex $ends 0] path]
+        set gate_delay [expr {[$path arrival] - [[$path start_path] arrival]}]
+        lappend figures [sta::format_time $gate_delay 1]
+      }
+    }
+    puts $gate_report [format "corner %s %s %s" $corner $delay [join $figures " "]]
+  }
+}
+close $gate_report
+puts "Pulse gate delays written to $gate_file"
