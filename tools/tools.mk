@@ -89,6 +89,7 @@ pnr: synth
 	  || { tail -n 60 $(PNR_DIR).log; echo "pnr: FAILED, see $(PNR_DIR).log"; exit 1; }
 	@python3 $(LAYOUT_REPORT) --reports $(PNR_DIR)/reports/asap7/$(TOP)/base \
 	  --logs $(PNR_DIR)/logs/asap7/$(TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS))
+	@sed 's/^/pnr: pulse gate delay in ps, /' $(PNR_DIR)/reports/asap7/$(TOP)/base/6_pulse_gate.rpt
 	@python3 $(PULSE_GATE_CHECK) --allow-buffers --netlist $(ROUTED_NETLIST) $(addprefix --lib ,$(SLOW_LIBS))
 	@$(MAKE) --no-print-directory pnr-equiv
 
