@@ -69,6 +69,7 @@ at its ports and registers is specified in `doc/interface.rst`.
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/mutants/` | mutant table and scripts |
 | `dv/tests/` | top-level test list, known issues, test inputs |
+| `dv/gate/` | netlist reset testbench |
 | `doc/` | specification, design review, test plan |
 | `syn/` | timing constraints, router settings and the layout report check |
 | `sw/` | register header |
@@ -96,8 +97,9 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 
 `make pnr` places and routes the full design in one piece, from the
 constraints in `syn/mrt_top.sdc` and the settings in `syn/config.mk`. It runs
-outside CI. `JOBS` sets the number of cores that it uses, for example
-`make pnr JOBS=4`.
+outside CI. `JOBS` sets the number of cores that it uses, and with
+`make pnr JOBS=4` the whole run, synthesis and the proof included, takes about
+ten minutes.
 
 `mrt_sim` is built by `make -f dv/sim/sim.mk` into `build/sim/mrt_sim` and
 takes the commands that `dv/sim/README.rst` describes, for example:
@@ -131,6 +133,7 @@ with it. The targets are the requirements' figures.
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +169.4 ps (BC), worst hold slack +58.0 ps (WC) and +28.4 ps (BC); 48,909 cells without fill, 7,214 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
 | Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
+| Pulse gate delay after layout, port buffers and wires included | 61.8 to 64.3 ps at the slow corner (latest path of each phase), 26.3 to 26.8 ps at the fast corner (earliest) | | `make pnr` |
 | Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model | one top-level test passes | `make gate-test` |
 | Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release | every control output known | `make gate-reset` |
 
@@ -162,6 +165,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   simulated, and no simulation with back-annotated delays has been run.
   `make gate-reset` holds every input low and the ring clocks stopped, so it
   shows reset behaviour only, with no APB traffic and the rail off.
+- At the fast corner the layout's timer sets aside the unconditional A to Y
+  arc that the fast library gives the XOR2 and XNOR2 cells beside their
+  conditional arcs, because the slow library, to which the netlist is linked,
+  has no such arc. The conditional arcs, which both libraries share, are
+  timed.
 - The layout report check (`syn/pnr_report.py`) has only seen reports with no
   router DRC violation. It counts lines that begin with `violation type:` and
   fails on any other line that it does not understand.
