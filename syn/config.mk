@@ -23,6 +23,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# Hooks
+export PRE_FLOORPLAN_TCL = $(MRT_SYN_DIR)/pnr_floorplan.tcl
+
 # Repair
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
