@@ -134,6 +134,7 @@ pnr-equiv:
 
 # Netlist simulation with the ASAP7 cell models
 GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GATE_NETLIST_PATH = $(abspath $(GATE_NETLIST))
 GATE_DIR := $(MRT_BUILD_ROOT)/gate
 POPPY ?= poppy
 CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -148,7 +149,7 @@ GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3
 GATE_TEST_top_rand_init := startup --phases 8 --vout 0.8 --rand-init 7 --until 500us
 
 define need_netlist
-@test -f $(GATE_NETLIST) || { echo "$(1): $(GATE_NETLIST) is missing"; exit 1; }
+@test -f $(GATE_NETLIST_PATH) || { echo "$(1): $(GATE_NETLIST_PATH) is missing"; exit 1; }
 @test -f $(CELL_MODEL_DIR)/empty.v || { echo "$(1): no ASAP7 cell models in $(CELL_MODEL_DIR)"; exit 1; }
 endef
 
@@ -162,13 +163,13 @@ gate-test: synth
 	$(call need_netlist,gate-test)
 	@rm -rf $(GATE_DIR)/sim
 	@mkdir -p $(GATE_DIR)/sim
-	@echo "gate-test: building mrt_sim on $(GATE_NETLIST)"
+	@echo "gate-test: building mrt_sim on $(GATE_NETLIST_PATH)"
 	@$(POPPY) verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) \
 	  --x-assign unique --x-initial unique -Wno-fatal \
 	  -Mdir $(GATE_DIR)/sim/obj -o $(GATE_DIR)/sim/mrt_sim \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/dv/model -DMRT_ENABLE_TRACKING=1 -DMRT_ENABLE_SHEDDING=1 -DMRT_CHECKERS=0 -DMRT_COVERAGE=0" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-	  $(CELL_MODELS) $(GATE_NETLIST) $(GATE_SIM_SOURCES) > $(GATE_DIR)/sim/build.log 2>&1 \
+	  $(CELL_MODELS) $(GATE_NETLIST_PATH) $(GATE_SIM_SOURCES) > $(GATE_DIR)/sim/build.log 2>&1 \
 	  || { tail -n 40 $(GATE_DIR)/sim/build.log; echo "gate-test: build FAILED"; exit 1; }
 	@fail=0; \
 	$(foreach test,$(GATE_TEST_NAMES), \
@@ -185,8 +186,8 @@ gate-reset: synth
 	@$(call need_tool,$(POPPY),gate-reset)
 	$(call need_netlist,gate-reset)
 	@mkdir -p $(GATE_DIR)/reset
-	@echo "gate-reset: $(GATE_NETLIST) from unknown values"
-	@cd $(GATE_DIR)/reset && $(POPPY) sim -nospecify $(CELL_MODELS) $(GATE_NETLIST) \
+	@echo "gate-reset: $(GATE_NETLIST_PATH) from unknown values"
+	@cd $(GATE_DIR)/reset && $(POPPY) sim -nospecify $(CELL_MODELS) $(GATE_NETLIST_PATH) \
 	  $(CURDIR)/dv/gate/mrt_gate_reset_tb.sv --top mrt_gate_reset_tb --seed 1 > run.log 2>&1; \
 	  status=$$?; cat run.log; \
 	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' run.log; then \
