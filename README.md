@@ -98,8 +98,11 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 `make pnr` places and routes the full design in one piece, from the
 constraints in `syn/mrt_top.sdc` and the settings in `syn/config.mk`. It runs
 outside CI. `JOBS` sets the number of cores that it uses, and with
-`make pnr JOBS=4` the whole run, synthesis and the proof included, takes about
-ten minutes.
+`make pnr JOBS=4` the whole run, synthesis and the proof included, takes five
+to ten minutes. `make gate-test` and `make gate-reset` simulate the
+synthesized netlist unless `GATE_NETLIST` names another, for example
+`GATE_NETLIST=build/pnr/results/asap7/mrt_top/base/6_final.v` for the routed
+one.
 
 `mrt_sim` is built by `make -f dv/sim/sim.mk` into `build/sim/mrt_sim` and
 takes the commands that `dv/sim/README.rst` describes, for example:
@@ -130,12 +133,12 @@ with it. The targets are the requirements' figures.
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
 | Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
-| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +169.4 ps (BC), worst hold slack +58.0 ps (WC) and +28.4 ps (BC); 48,909 cells without fill, 7,214 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
+| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +134.5 ps (WC) and +169.0 ps (BC), worst hold slack +53.7 ps (WC) and +24.5 ps (BC); 48,816 cells without fill, 7,219 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
 | Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
-| Pulse gate delay after layout, port buffers and wires included | 61.8 to 64.3 ps at the slow corner (latest path of each phase), 26.3 to 26.8 ps at the fast corner (earliest) | | `make pnr` |
-| Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model | one top-level test passes | `make gate-test` |
-| Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release | every control output known | `make gate-reset` |
+| Pulse gate delay after layout, port buffers and wires included | 62.3 to 65.5 ps at the slow corner (latest path of each phase), 26.4 to 26.8 ps at the fast corner (earliest) | | `make pnr` |
+| Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model; so does the routed netlist | one top-level test passes | `make gate-test`, and with `GATE_NETLIST` for the routed netlist |
+| Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release; the same for the routed netlist | every control output known | `make gate-reset`, and with `GATE_NETLIST` for the routed netlist |
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
@@ -160,9 +163,9 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   clocks and resets and the ring clock crossings are therefore not checked by
   the proof. They rest on the synchronizers of the RTL and the bounds in the
   constraints.
-- `make gate-test` and `make gate-reset` run the synthesized netlist with the
-  PDK's cell models and no cell timing. The routed netlist has not been
-  simulated, and no simulation with back-annotated delays has been run.
+- `make gate-test` and `make gate-reset` run a netlist with the PDK's cell
+  models and no cell timing. No simulation with back-annotated delays has
+  been run.
   `make gate-reset` holds every input low and the ring clocks stopped, so it
   shows reset behaviour only, with no APB traffic and the rail off.
 - At the fast corner the layout's timer sets aside the unconditional A to Y
