@@ -155,9 +155,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   test reaches m022 (a timestamp written across a 256 us boundary), m025 (a
   queued delta applied outside its slot), m026 (a glitch on a phase's verify
   window), or m028 and m030 (the glitch differences of tracking and verify).
-- The layout slack figures are timed on wires extracted from the routed layout with
-  the PDK's one set of extraction rules, which serves both corners, so the RC
-  spread between the corners is not modelled.
+- The layout slack figures are timed on wires extracted from the routed
+  layout with the PDK's one set of extraction rules, which serves both
+  corners, so the RC spread between the corners is not modelled. The layout
+  is checked by the router's own DRC only. No other DRC deck and no LVS have
+  been run on it.
 - The routed netlist is proved equal to the RTL with registers matched freely
   and the glitch rule off, because the design has ten clocks. Glitches on
   clocks and resets and the ring clock crossings are therefore not checked by
@@ -165,9 +167,9 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   constraints.
 - `make gate-test` and `make gate-reset` run a netlist with the PDK's cell
   models and no cell timing. No simulation with back-annotated delays has
-  been run.
-  `make gate-reset` holds every input low and the ring clocks stopped, so it
-  shows reset behaviour only, with no APB traffic and the rail off.
+  been run. `make gate-reset` holds every input low and the ring clocks
+  stopped, so it shows reset behaviour only, with no APB traffic and the rail
+  off.
 - At the fast corner the layout's timer sets aside the unconditional A to Y
   arc that the fast library gives the XOR2 and XNOR2 cells beside their
   conditional arcs, because the slow library, to which the netlist is linked,
