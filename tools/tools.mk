@@ -15,6 +15,8 @@ TOOLS_DIR := $(CURDIR)/tools
 SDC_FILE := $(CURDIR)/syn/mrt_top.sdc
 LAYOUT_CONFIG := $(CURDIR)/syn/config.mk
 LAYOUT_REPORT := $(CURDIR)/syn/pnr_report.py
+PULSE_GATE_CHECK := $(CURDIR)/syn/check_pulse_gate.py
+ROUTED_NETLIST := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
 
 # Corners of syn/config.mk, by the names that the layout reports give them
 LAYOUT_CORNERS := slow=WC fast=BC
@@ -87,6 +89,17 @@ pnr: synth
 	  || { tail -n 60 $(PNR_DIR).log; echo "pnr: FAILED, see $(PNR_DIR).log"; exit 1; }
 	@python3 $(LAYOUT_REPORT) --reports $(PNR_DIR)/reports/asap7/$(TOP)/base \
 	  --logs $(PNR_DIR)/logs/asap7/$(TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS))
+	@sed 's/^/pnr: pulse gate delay in ps, /' $(PNR_DIR)/reports/asap7/$(TOP)/base/6_pulse_gate.rpt
+	@python3 $(PULSE_GATE_CHECK) --allow-buffers --netlist $(ROUTED_NETLIST) $(addprefix --lib ,$(SLOW_LIBS))
+	@$(MAKE) --no-print-directory pnr-equiv
+
+# Equivalence of the routed netlist and the RTL
+.PHONY: pnr-equiv
+pnr-equiv:
+	@$(call need_tool,$(GATESYN),pnr)
+	@$(call need_tool,$(EQCHECK),pnr)
+	@test -f $(ROUTED_NETLIST) || { echo "pnr: $(ROUTED_NETLIST) is missing"; exit 1; }
+	@test -d $(SYNTH_DIR)/stages || { echo "pnr: $(SYNTH_DIR)/stages is missing"; exit 1; }
 	@echo "pnr: equivalence of the routed netlist and the RTL"
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in
@@ -94,7 +107,8 @@ pnr: synth
 	  --findings $(EQUIV_DIR)/in/ref.found -o $(EQUIV_DIR)/in/ref.v -F $(RTL_LIST) \
 	  > $(EQUIV_DIR)/ref.log 2>&1 \
 	  || { cat $(EQUIV_DIR)/ref.log; echo "pnr: reference FAILED"; exit 1; }
-	@cp $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v $(EQUIV_DIR)/in/routed.v
+	@cp $(ROUTED_NETLIST) $(EQUIV_DIR)/in/routed.v
+	@cp -r $(SYNTH_DIR)/stages $(EQUIV_DIR)/in/stages
 	@{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -108,6 +122,7 @@ pnr: synth
 	  echo "coarse_cells: true"; \
 	  echo "control_rule: off"; \
 	  echo "clock: ['clk_i', $$(for i in 0 1 2 3 4 5 6 7 8; do printf "'dl_ring_clk_i[%d]', " $$i; done | sed 's/, $$//')]"; \
+	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: 3600"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; \
@@ -150,3 +165,64 @@ simcheck:
 	  || { tail -n 40 $$log; echo "simcheck: $(SIMCHECK_TOP_TEST) FAILED"; exit 1; }
 	@echo "simcheck: $(SIMCHECK_TOP_TEST) passed"
 	@echo "simcheck: every test passed with its bound checkers"
+
+# Netlist simulation with the ASAP7 cell models
+GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GATE_NETLIST_PATH = $(abspath $(GATE_NETLIST))
+GATE_DIR := $(MRT_BUILD_ROOT)/gate
+POPPY ?= poppy
+CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
+GATE_SIM_SOURCES := $(addprefix $(CURDIR)/dv/sim/, \
+  main.cpp sim_options.cpp delay_line.cpp buck_plant.cpp samplers.cpp apb_master.cpp reg_map.cpp \
+  monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
+  commands_recover.cpp commands_corner.cpp model_link.cpp dut_verilated.cpp) \
+  $(addprefix $(CURDIR)/,$(shell grep -L 'int main' dv/model/*.cpp))
+GATE_TEST_NAMES := top_coarse_600k top_rand_init
+GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
+GATE_TEST_top_rand_init := startup --phases 8 --vout 0.8 --rand-init 7 --until 500us
+
+define need_netlist
+@test -f $(GATE_NETLIST_PATH) || { echo "$(1): $(GATE_NETLIST_PATH) is missing"; exit 1; }
+@test -f $(CELL_MODEL_DIR)/empty.v || { echo "$(1): no ASAP7 cell models in $(CELL_MODEL_DIR)"; exit 1; }
+endef
+
+.PHONY: gate-test gate-reset
+
+# mrt_sim on the netlist, built through Poppy's Verilator interface
+# Registers without a reset start as the harness sets them (zero unless a run
+# gives --rand-init), as in the RTL runs.
+gate-test: synth
+	@$(call need_tool,$(POPPY),gate-test)
+	$(call need_netlist,gate-test)
+	@rm -rf $(GATE_DIR)/sim
+	@mkdir -p $(GATE_DIR)/sim
+	@echo "gate-test: building mrt_sim on $(GATE_NETLIST_PATH)"
+	@$(POPPY) verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) \
+	  --x-assign unique --x-initial unique -Wno-fatal \
+	  -Mdir $(GATE_DIR)/sim/obj -o $(GATE_DIR)/sim/mrt_sim \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/dv/model -DMRT_ENABLE_TRACKING=1 -DMRT_ENABLE_SHEDDING=1 -DMRT_CHECKERS=0 -DMRT_COVERAGE=0" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  $(CELL_MODELS) $(GATE_NETLIST_PATH) $(GATE_SIM_SOURCES) > $(GATE_DIR)/sim/build.log 2>&1 \
+	  || { tail -n 40 $(GATE_DIR)/sim/build.log; echo "gate-test: build FAILED"; exit 1; }
+	@fail=0; \
+	$(foreach test,$(GATE_TEST_NAMES), \
+	  echo "gate-test: $(test): mrt_sim $(GATE_TEST_$(test))"; \
+	  status=0; $(GATE_DIR)/sim/mrt_sim $(GATE_TEST_$(test)) > $(GATE_DIR)/sim/$(test).log 2>&1 || status=$$?; \
+	  grep -E '^(PASS|FAIL|Summary)' $(GATE_DIR)/sim/$(test).log || true; \
+	  if [ $$status -eq 0 ] && grep -qx 'TEST PASSED' $(GATE_DIR)/sim/$(test).log; then \
+	    echo "gate-test: $(test) passes on the netlist"; \
+	  else echo "gate-test: $(test) on the netlist FAILED"; fail=1; fi;) \
+	[ $$fail -eq 0 ] || { echo "gate-test: FAILED"; exit 1; }
+
+# Four-state run from unknown values, cell timing off
+gate-reset: synth
+	@$(call need_tool,$(POPPY),gate-reset)
+	$(call need_netlist,gate-reset)
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "gate-reset: $(GATE_NETLIST_PATH) from unknown values"
+	@cd $(GATE_DIR)/reset && $(POPPY) sim -nospecify $(CELL_MODELS) $(GATE_NETLIST_PATH) \
+	  $(CURDIR)/dv/gate/mrt_gate_reset_tb.sv --top mrt_gate_reset_tb --seed 1 > run.log 2>&1; \
+	  status=$$?; cat run.log; \
+	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' run.log; then \
+	    echo "gate-reset: FAILED"; exit 1; fi
