@@ -55,7 +55,7 @@ it. A case whose test is not written yet says so.
      - A trigger is a pending request that only an actual start clears, and it
        passes to the next eligible phase in rotation. Eligibility (ready,
        minimum off-time, overcurrent) is registered.
-     - not written yet: the bench's idle-stage check must first learn that an overcurrent phase is meant to idle
+     - ``top_oc_phase_held``
    * - R4
      - With retries aligned to measurement windows, a runaway ring gives up
        after up to 51.2 µs, a SAR that ends on a rail after about 246 µs and a
@@ -87,7 +87,9 @@ it. A case whose test is not written yet says so.
      - The calibration engine reports a ready flag per line (ring off, line
        output idle through its synchronizer, trim written). The sequencer makes
        an added phase eligible only when it is ready.
-     - ``top_step_shed`` (add under boost); a step placed in each SAR step is not written yet
+     - ``top_step_shed`` (add under boost), ``top_shed_addback_windows`` and
+       ``top_shed_addback_windows_seed2`` (an add-back in each of the six SAR
+       windows and the three verify windows)
    * - R7
      - A line whose boundary code reads 2047 or 2048 from window to window
        fails a strict bracket about a third of the time, so about 0.75% of
@@ -95,7 +97,9 @@ it. A case whose test is not written yet says so.
      - high
      - The bracket allows one count: count(k) at least the target minus one,
        and count(k+1) at most the target.
-     - ``top_startup_seed1`` to ``top_startup_seed6``; a line model placed on a boundary code is not written yet
+     - ``top_startup_seed1`` to ``top_startup_seed6``, ``top_boundary_seed1``
+       to ``top_boundary_seed6`` and ``top_boundary_above`` (every line placed
+       within one count of the target)
    * - R8
      - With eight phases, 12 V in and 1.50 V out, exactly one phase is always
        on, the emulated ripple is flat and noise sets the triggers. Near 1.52 V
@@ -146,7 +150,8 @@ it. A case whose test is not written yet says so.
      - A phase goes coarse-only at its first failed attempt, and only a passing
        attempt restores fine mode. An abort restores the last good trim only if
        no attempt has failed since the last pass.
-     - the trim hand-off proof in ``make formal``; no simulation test adds a phase back during a retry yet
+     - the trim hand-off proof in ``make formal``, ``top_shed_retry_addback``
+       (a known issue, see the README)
    * - R14
      - The line's insertion delay alone is larger than the on-time error limit.
      - high
@@ -161,7 +166,7 @@ it. A case whose test is not written yet says so.
      - Deltas are queued for every calibrated phase in fine mode, shed phases
        included, and applied before the phase is reported ready. After a
        passing recalibration only the deltas since that calibration count.
-     - not written yet (a drift run with a phase held shed)
+     - ``top_shed_held_drift``, ``top_shed_replica_step``
    * - R16
      - A single enabled phase whose line stops for a microsecond falls back,
        and its background attempt turns the ring on. If the phase then needed
@@ -169,8 +174,24 @@ it. A case whose test is not written yet says so.
      - high
      - A coarse-only phase never launches its line and stays pickable while
        its ring runs. Only a phase in fine mode needs a ready line to return.
-     - ``top_fault_stop_transient``, and the launch assertion in the on-time
+     - ``top_fault_stop_transient``, ``recov_transient_one_phase``,
+       ``recov_upset_one_phase``, and the launch assertion in the on-time
        checker
+   * - R17
+     - At 300 kHz a PHASE_EN clear is committed ten cycles into a pulse and a
+       set twenty cycles later, or a shed lands while the last pulse is in
+       flight and a boost add follows. At pulse-done the stage enable falls,
+       or a recalibration writes code 32 to a phase that is back in rotation
+       in fine mode.
+     - high
+     - One take-out state per phase (in rotation, draining, out,
+       recalibrating) owns the stage enable and the recalibration request. A
+       set or an add while draining cancels both, and a recalibration starts
+       only if the phase is still out at its pulse-done.
+     - ``top_phase_en_pulse_300k``, ``recov_phase_en_in_pulse``,
+       ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse`` (its rail check
+       is a known issue), and the take-out assertions in the sequencer and
+       calibration checkers
    * - R18
      - A transient puts phase 7 in coarse-only mode and starts its attempt,
        and the phase is shed and added back before the attempt ends. An abort
@@ -178,7 +199,7 @@ it. A case whose test is not written yet says so.
      - medium
      - Only a phase that returns in fine mode aborts its attempt. A coarse-only
        phase returns at once and its attempt continues with its retry count.
-     - ``top_addback_recovery``
+     - ``top_addback_recovery``, ``recov_addback_coarse``
    * - R19
      - PHASE_EN bit 6 is cleared during a drift run, the recalibration passes,
        the replica steps five codes and the bit is set again. The phase
@@ -186,4 +207,4 @@ it. A case whose test is not written yet says so.
      - medium
      - Every phase out of rotation with a passed trim receives the deltas,
        however it was taken out.
-     - ``top_drift_phase_out``
+     - ``top_drift_phase_out``, ``recov_drift_phase_en``
