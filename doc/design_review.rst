@@ -151,7 +151,6 @@ it. A case whose test is not written yet says so.
        attempt restores fine mode. An abort restores the last good trim only if
        no attempt has failed since the last pass.
      - the trim hand-off proof in ``make formal``, ``top_shed_retry_addback``
-       (a known issue, see the README)
    * - R14
      - The line's insertion delay alone is larger than the on-time error limit.
      - high
