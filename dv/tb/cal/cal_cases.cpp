@@ -1,0 +1,671 @@
+// Calibration testbench cases
+
+#include "cal_cases.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+namespace mrt::tb {
+
+namespace {
+
+constexpr uint64_t kCyclesPerUs = 400;
+constexpr uint64_t kStartupBudget = 1000 * kCyclesPerUs;
+constexpr uint64_t kGiveUpBudget = 50 * kCyclesPerUs;
+constexpr uint32_t kAllLines = (1u << kLines) - 1u;
+constexpr uint64_t kPsPerUs = 1000000;
+
+std::string format(const char* pattern, long long a = 0, long long b = 0, long long c = 0, long long d = 0) {
+  char buffer[256];
+  std::snprintf(buffer, sizeof buffer, pattern, a, b, c, d);
+  return buffer;
+}
+
+void progress(Context& ctx, const std::string& text) {
+  std::printf("  [%8.1f us] %s\n", static_cast<double>(ctx.bench.cycle()) / kCyclesPerUs, text.c_str());
+  std::fflush(stdout);
+}
+
+// Wait for a condition, scoring a miss when it does not come
+bool wait_for(Context& ctx, const std::function<bool()>& done, uint64_t cycles, const std::string& what) {
+  const bool seen = ctx.bench.run_until(done, cycles);
+  ctx.expect.score(seen, format("cycle %lld: ", (long long)ctx.bench.cycle()) + what + " did not happen within " +
+                             std::to_string(cycles) + " cycles");
+  return seen;
+}
+
+// Reset the block and its neighbours and leave the rail off
+void power_on(Context& ctx) {
+  ctx.bench.reset(4);
+  ctx.bench.run_cycles(8);
+}
+
+// Enable the rail and wait for the startup calibration to end
+uint64_t start_rail(Context& ctx) {
+  CalBench& bench = ctx.bench;
+  bench.rail(kRailCalibrate);
+  const uint64_t from = bench.cycle();
+  progress(ctx, "rail enabled, startup calibration");
+  wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+  progress(ctx, "startup calibration ended");
+  return from;
+}
+
+void regulate(Context& ctx) {
+  ctx.bench.rail(kRailSoftstart);
+  ctx.bench.run_cycles(200);
+  ctx.bench.rail(kRailRegulate);
+}
+
+// The last finished attempt of a line
+Result last_result(Context& ctx, int line) {
+  const auto list = ctx.model.results_of(line);
+  if (list.empty()) return Result{0, line, -1};
+  return list.back();
+}
+
+void expect_pass(Context& ctx, uint32_t lines, const std::string& what) {
+  for (int line = 0; line < kLines; ++line) {
+    if (!((lines >> line) & 1u)) continue;
+    const Result result = last_result(ctx, line);
+    ctx.expect.score(result.cause == 0 && !result.aborted,
+                     format("line %lld: last result cause %lld", line, result.cause) + " (" + what + ")");
+  }
+}
+
+// Every result of a line carries this cause until the give-up, inside the budget
+void expect_give_up(Context& ctx, int line, int cause, uint64_t from_cycle, uint64_t budget) {
+  CalBench& bench = ctx.bench;
+  wait_for(ctx, [&] { return ctx.model.gave_up_cycle(line) > from_cycle; }, budget * 2,
+           format("give-up of line %lld", line));
+  int failures = 0;
+  for (const Result& result : ctx.model.results_of(line)) {
+    if (result.cycle < from_cycle) continue;
+    ++failures;
+    ctx.expect.score(result.cause == cause, format("line %lld: cause %lld, expected %lld", line, result.cause, cause));
+  }
+  ctx.expect.score(failures == 4, format("line %lld: %lld failed attempts before give-up", line, failures));
+  const uint64_t took = ctx.model.gave_up_cycle(line) - from_cycle;
+  ctx.expect.score(ctx.model.gave_up_cycle(line) > from_cycle && took <= budget,
+                   format("line %lld: give-up %lld cycles after the fault, limit %lld", line, (long long)took,
+                          (long long)budget));
+  progress(ctx, format("line %lld gave up after %lld attempts, %lld ns", line, failures, (long long)(took * 5 / 2)));
+  (void)bench;
+}
+
+// Effective process of a line set to a value
+void set_process(CalBench& bench, int line, double process) {
+  bench.ring(line).scale = process / bench.line(line).process_factor();
+}
+
+// Largest code whose count reaches the target, for a line at the current temperature
+int natural_code(CalBench& bench, int line) {
+  const double temp_c = bench.temp_now();
+  int best = 0;
+  for (int code = 0; code < 64; ++code) {
+    const double count = 1.024e7 / bench.ring(line).period_ps(code, temp_c, 0);
+    if (count >= bench.in.cfg.target) best = code;
+  }
+  return best;
+}
+
+// Glitch edges in the middle of one window of a line
+void glitch_window(Context& ctx, int line, int64_t index, int edges) {
+  const int64_t middle = ctx.model.window_start(index) + kWindowCycles / 2;
+  for (int edge = 0; edge < edges; ++edge) {
+    const int64_t cycle = middle - 1000 + edge * (2000 / std::max(edges, 1));
+    ctx.bench.ring(line).add_glitch(static_cast<uint64_t>(cycle) * kPeriodPs + 700);
+  }
+}
+
+// Wait for a line's SAR to show its windows, then glitch a verify window
+bool glitch_verify(Context& ctx, int line, int which, int edges) {
+  CalBench& bench = ctx.bench;
+  const bool placed = bench.run_until([&] { return ctx.model.attempt_first_window(line) != kNoWindow; }, 30000);
+  if (!placed) return false;
+  glitch_window(ctx, line, ctx.model.attempt_first_window(line) + 6 + which, edges);
+  return true;
+}
+
+// Startup of every line at one seed and spread
+void startup_case(Context& ctx, bool extremes) {
+  CalBench& bench = ctx.bench;
+  if (extremes) {
+    for (int line = 0; line < kLines; ++line) set_process(bench, line, line % 2 == 0 ? 0.65 : 1.35);
+  }
+  for (int line = 0; line < kLines; ++line) {
+    char text[128];
+    std::snprintf(text, sizeof text, "line %d: process %.2f, natural code %d", line,
+                  bench.line(line).process_factor() * bench.ring(line).scale, natural_code(bench, line));
+    progress(ctx, text);
+  }
+  power_on(ctx);
+  const uint64_t from = start_rail(ctx);
+  expect_pass(ctx, kAllLines, "startup");
+  uint64_t last = 0;
+  for (int line = 0; line < kLines; ++line) last = std::max(last, last_result(ctx, line).cycle);
+  ctx.expect.score(last > from && last - from <= 1000 * kCyclesPerUs,
+                   format("every line calibrated %lld cycles after rail enable, limit 1 ms", (long long)(last - from)));
+  progress(ctx, format("all nine lines passed in %lld us", (long long)((last - from) / kCyclesPerUs)));
+
+  // Regulate for a few windows with the replica tracking
+  regulate(ctx);
+  bench.run_cycles(6 * kFrameCycles);
+  ctx.expect.score(ctx.model.tracking(), "replica not tracking after startup");
+}
+
+// Boundary codes within one count of the target, several placements in a row
+void boundary_case(Context& ctx, int rounds) {
+  CalBench& bench = ctx.bench;
+  std::mt19937_64 random(ctx.seed * 77 + 3);
+  std::uniform_real_distribution<double> offset(-1.0, 1.0);
+  std::uniform_int_distribution<int> code(12, 52);
+  int attempts = 0;
+  for (int round = 0; round < rounds; ++round) {
+    for (int line = 0; line < kLines; ++line) {
+      const int boundary = code(random);
+      bench.place_code(line, boundary, bench.in.cfg.target + offset(random));
+    }
+    power_on(ctx);
+    start_rail(ctx);
+    expect_pass(ctx, kAllLines, format("boundary round %lld", round));
+    attempts += kLines;
+    bench.rail(kRailOff);
+    bench.run_cycles(16);
+  }
+  for (const Result& result : ctx.model.results()) {
+    ctx.expect.score(result.cause == 0, format("line %lld: cause %lld at a boundary placement", result.line,
+                                               result.cause));
+  }
+  progress(ctx, format("%lld attempts at boundary placements", attempts));
+}
+
+// A line faulted from the start gives up inside the budget while the rest pass
+void fault_at_enable(Context& ctx, int line, int cause) {
+  CalBench& bench = ctx.bench;
+  power_on(ctx);
+  bench.rail(kRailCalibrate);
+  wait_for(ctx, [&] { return (bench.out().ring_en >> line) & 1u; }, 64, "ring enable");
+  const uint64_t from = bench.cycle();
+  expect_give_up(ctx, line, cause, from, kGiveUpBudget);
+  wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+  expect_pass(ctx, kAllLines & ~(1u << line), "other lines");
+  bench.run_cycles(64);
+  const TableEntry& entry = bench.out().table[line];
+  ctx.expect.score(entry.gave_up && !entry.passed && entry.retries == 3 && entry.cause == cause,
+                   format("CAL_TABLE[%lld] after give-up: gave_up %lld retries %lld cause %lld", line, entry.gave_up,
+                          entry.retries, entry.cause));
+}
+
+// A line whose every attempt fails the same way
+void persistent_case(Context& ctx, int line, int cause) {
+  CalBench& bench = ctx.bench;
+  power_on(ctx);
+  const uint64_t from = start_rail(ctx);
+  regulate(ctx);
+  expect_give_up(ctx, line, cause, from, 1000 * kCyclesPerUs);
+  expect_pass(ctx, kAllLines & ~(1u << line), "other lines");
+  ctx.expect.score((bench.in.fine_mode >> line & 1u) == 0, format("phase %lld left in fine mode", line));
+}
+
+
+// Wait for the replica to track, then return the next full window
+int64_t next_tracking_window(Context& ctx) {
+  wait_for(ctx, [&] { return ctx.model.tracking(); }, kStartupBudget, "replica tracking");
+  return ctx.model.window_index(static_cast<int64_t>(ctx.bench.cycle())) + 1;
+}
+
+// Run a ramp and score the replica's steps both ways
+void ramp_case(Context& ctx, double tc_scale) {
+  CalBench& bench = ctx.bench;
+  (void)tc_scale;
+  power_on(ctx);
+  start_rail(ctx);
+  regulate(ctx);
+  const uint64_t now = bench.now_ps();
+  bench.temp.hold(25.0);
+  bench.temp.points = {{now, 25.0}, {now + 700 * kPsPerUs, 95.0}, {now + 1400 * kPsPerUs, 25.0}};
+  progress(ctx, "temperature 25 C to 95 C and back over 1.4 ms");
+  bench.run_cycles(1500 * kCyclesPerUs);
+  int up = 0;
+  int down = 0;
+  for (const ReplicaStep& step : ctx.model.steps()) (step.direction > 0 ? up : down)++;
+  progress(ctx, format("replica stepped up %lld times and down %lld times", up, down));
+  ctx.expect.score(up >= 3 && down >= 3, format("replica steps up %lld, down %lld, both expected at least 3", up, down));
+  expect_pass(ctx, kAllLines, "phases and replica still calibrated");
+}
+
+std::vector<Case> build_cases() {
+  std::vector<Case> list;
+
+  // Clean startups
+  list.push_back({"startup", 200000, 0.35, [](Context& ctx) { startup_case(ctx, false); }});
+  list.push_back({"startup_nominal", 200000, 0.0, [](Context& ctx) { startup_case(ctx, false); }});
+  list.push_back({"startup_extremes", 200000, 0.35, [](Context& ctx) { startup_case(ctx, true); }});
+  list.push_back({"boundary", 2000000, 0.35, [](Context& ctx) { boundary_case(ctx, 8); }});
+
+  // Ring faults at enable
+  list.push_back({"stuck_low", 200000, 0.35, [](Context& ctx) {
+                    ctx.bench.ring(3).faults.stuck = true;
+                    fault_at_enable(ctx, 3, kCauseStopped);
+                  }});
+  list.push_back({"stuck_high", 200000, 0.35, [](Context& ctx) {
+                    ctx.bench.ring(6).faults.stuck = true;
+                    ctx.bench.ring(6).faults.stuck_high = true;
+                    fault_at_enable(ctx, 6, kCauseStopped);
+                  }});
+  list.push_back({"runaway", 200000, 0.35, [](Context& ctx) {
+                    ctx.bench.ring(2).faults.fast = true;
+                    ctx.bench.ring(2).faults.fast_period_ps = 2222.0;
+                    fault_at_enable(ctx, 2, kCauseRunaway);
+                  }});
+  list.push_back({"step_over_two", 200000, 0.35, [](Context& ctx) {
+                    ctx.bench.ring(kReplica).faults.fast = true;
+                    ctx.bench.ring(kReplica).faults.fast_period_ps = 800.0;
+                    fault_at_enable(ctx, kReplica, kCauseRunaway);
+                  }});
+
+  // Ring stopping in the middle of a SAR window
+  list.push_back({"stop_mid_sar", 200000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    bench.rail(kRailCalibrate);
+                    const int line = 5;
+                    wait_for(ctx, [&] { return ctx.model.attempt_first_window(line) != kNoWindow; }, 30000, "SAR windows");
+                    const int64_t window = ctx.model.attempt_first_window(line) + 2;
+                    const int64_t stop = ctx.model.window_start(window) + 1500;
+                    bench.ring(line).faults.stuck = true;
+                    bench.ring(line).faults.stuck_at_ps = static_cast<uint64_t>(stop) * kPeriodPs + 333;
+                    progress(ctx, format("line %lld stops in SAR window 3 at cycle %lld", line, stop));
+                    bench.run_until([&] { return static_cast<int64_t>(bench.cycle()) >= stop; }, 20000);
+                    expect_give_up(ctx, line, kCauseStopped, bench.cycle(), kGiveUpBudget);
+                    wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+                    expect_pass(ctx, kAllLines & ~(1u << line), "other lines");
+                  }});
+
+  // Bracket failure from a non-monotonic trim law, every attempt
+  list.push_back({"trim_nonmono", 800000, 0.35, [](Context& ctx) {
+                    const int line = 2;
+                    const int code = natural_code(ctx.bench, line) + 1;
+                    ctx.bench.set_nonmono(line, code, 0.83);
+                    progress(ctx, format("line %lld: code %lld made short", line, code));
+                    persistent_case(ctx, line, kCauseBracket);
+                  }});
+
+  // SAR ending on either rail
+  list.push_back({"sar_rail_low", 800000, 0.35, [](Context& ctx) {
+                    set_process(ctx.bench, 4, 1.8);
+                    persistent_case(ctx, 4, kCauseRail);
+                  }});
+  list.push_back({"sar_rail_high", 800000, 0.35, [](Context& ctx) {
+                    set_process(ctx.bench, 1, 0.55);
+                    persistent_case(ctx, 1, kCauseRail);
+                  }});
+
+  // Verify glitch on a phase line: one attempt, then within tolerance on two others
+  list.push_back({"verify_glitch", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    bench.rail(kRailCalibrate);
+                    bool placed = glitch_verify(ctx, 1, 1, 10);
+                    glitch_window(ctx, 0, ctx.model.attempt_first_window(0) + 6, 3);
+                    glitch_window(ctx, 7, ctx.model.attempt_first_window(7) + 7, 3);
+                    ctx.expect.score(placed, "verify window of line 1 not placed");
+                    progress(ctx, "line 1: 10 extra edges on k again; lines 0 and 7: 3 on k and on k again");
+                    wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+                    wait_for(ctx, [&] { return last_result(ctx, 1).cause == 0; }, 200000, "pass of line 1 on retry");
+                    const auto results = ctx.model.results_of(1);
+                    ctx.expect.score(results.size() == 2 && results[0].cause == kCauseGlitch,
+                                     format("line 1: %lld results, first cause %lld, expected a glitch then a pass",
+                                            (long long)results.size(), results.empty() ? -1 : results[0].cause));
+                    ctx.expect.score(ctx.model.results_of(0).size() == 1 && ctx.model.results_of(7).size() == 1,
+                                     "lines 0 and 7 needed a retry for a difference within GLITCH_TOL");
+                    expect_pass(ctx, kAllLines, "every line");
+                  }});
+  list.push_back({"verify_glitch_persistent", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    const uint64_t from = bench.cycle();
+                    bench.rail(kRailCalibrate);
+                    for (int attempt = 0; attempt < 4; ++attempt) {
+                      bench.run_until([&] { return ctx.model.line_busy(3); }, 64);
+                      ctx.expect.score(glitch_verify(ctx, 3, 1, 12), format("attempt %lld not placed", attempt));
+                      bench.run_until([&] { return !ctx.model.line_busy(3); }, 60000);
+                      bench.run_cycles(12);
+                    }
+                    expect_give_up(ctx, 3, kCauseGlitch, from, 1000 * kCyclesPerUs);
+                    expect_pass(ctx, kAllLines & ~(1u << 3), "other lines");
+                  }});
+
+  // Replica tracking
+  list.push_back({"replica_ramp", 800000, 0.35, [](Context& ctx) { ramp_case(ctx, 1.0); }});
+  list.push_back({"replica_glitch", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    int64_t window = next_tracking_window(ctx) + 2;
+                    glitch_window(ctx, kReplica, window, 3);
+                    glitch_window(ctx, kReplica, window + 2, 10);
+                    progress(ctx, format("replica: 3 extra edges in window %lld, 10 in window %lld", window, window + 2));
+                    wait_for(ctx, [&] { return ctx.model.glitch_windows_seen() > 0; }, 6 * kFrameCycles,
+                             "measurement glitch on the replica");
+                    const Result glitch = last_result(ctx, kReplica);
+                    ctx.expect.score(glitch.tracking && glitch.cause == kCauseGlitch,
+                                     format("replica result cause %lld, expected a tracking glitch", glitch.cause));
+                    const int64_t raised = ctx.model.window_index(static_cast<int64_t>(glitch.cycle));
+                    ctx.expect.score(raised == window + 2, format("glitch raised after window %lld, placed in %lld",
+                                                                  raised - 1, window + 2));
+                    ctx.expect.score(ctx.model.steps().empty(), "replica stepped at constant temperature");
+                    wait_for(ctx, [&] { return ctx.model.tracking(); }, 20 * kFrameCycles, "replica tracking again");
+                    bench.run_cycles(4 * kFrameCycles);
+                    expect_pass(ctx, kAllLines, "every line");
+                  }});
+  list.push_back({"replica_drift", 1000000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    const uint64_t now = bench.now_ps();
+                    bench.temp.points = {{now, 25.0}, {now + 1800 * kPsPerUs, 145.0}};
+                    progress(ctx, "temperature 25 C to 145 C over 1.8 ms, 1.5 times the usual drift");
+                    wait_for(ctx,
+                             [&] {
+                               for (const Result& result : ctx.model.results_of(kReplica)) {
+                                 if (result.cause == kCauseDrift) return true;
+                               }
+                               return false;
+                             },
+                             2000 * kCyclesPerUs, "replica drift");
+                    int steps = static_cast<int>(ctx.model.steps().size());
+                    progress(ctx, format("replica drift raised after %lld steps", steps));
+                    ctx.expect.score(steps >= bench.in.cfg.drift_bound,
+                                     format("replica drift after only %lld steps", steps));
+                    wait_for(ctx, [&] { return ctx.model.tracking(); }, 40 * kFrameCycles, "replica recalibrated");
+                    bench.run_cycles(4 * kFrameCycles);
+                  },
+                  0.0015});
+  list.push_back({"replica_freeze", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    const int64_t first = next_tracking_window(ctx);
+                    for (int64_t window = first; window < first + 80; window += 2) {
+                      glitch_window(ctx, kReplica, window, 8);
+                    }
+                    progress(ctx, "replica: 8 extra edges in every other window");
+                    const uint64_t from = bench.cycle();
+                    expect_give_up(ctx, kReplica, kCauseGlitch, from, 600 * kCyclesPerUs);
+                    ctx.expect.score(bench.in.track_freeze, "tracking not frozen after the replica gave up");
+                    const uint64_t now = bench.now_ps();
+                    bench.temp.points = {{now, 25.0}, {now + 300 * kPsPerUs, 85.0}};
+                    const size_t steps = ctx.model.steps().size();
+                    const int code = bench.out().trim[kReplica];
+                    bench.run_cycles(350 * kCyclesPerUs);
+                    ctx.expect.score(ctx.model.steps().size() == steps && bench.out().trim[kReplica] == code,
+                                     "replica moved after giving up");
+                  }});
+
+  // Deltas queued while every phase is in a long pulse
+  list.push_back({"handoff", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    bench.pulse_cycles = 400;
+                    bench.off_min_cycles = 6;
+                    bench.off_max_cycles = 12;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    const uint64_t now = bench.now_ps();
+                    bench.temp.points = {{now, 25.0}, {now + 600 * kPsPerUs, 90.0}};
+                    progress(ctx, "pulses of 400 cycles, temperature 25 C to 90 C over 600 us");
+                    bench.run_cycles(700 * kCyclesPerUs);
+                    const size_t steps = ctx.model.steps().size();
+                    progress(ctx, format("%lld replica steps handed to the phases", (long long)steps));
+                    ctx.expect.score(steps >= 3, format("only %lld replica steps", (long long)steps));
+                    bench.run_cycles(2000);
+                  }});
+
+  // Reset in the middle of a SAR window, then a command in the first cycle after it
+  list.push_back({"reset_mid_sar", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    bench.rail(kRailCalibrate);
+                    wait_for(ctx, [&] { return ctx.model.attempt_first_window(0) != kNoWindow; }, 30000, "SAR windows");
+                    const int64_t middle = ctx.model.window_start(ctx.model.attempt_first_window(0) + 2) + 2000;
+                    bench.run_until([&] { return static_cast<int64_t>(bench.cycle()) >= middle; }, 20000);
+                    progress(ctx, "reset in SAR window 3");
+                    bench.assert_reset();
+                    bench.run_cycles(6);
+                    bench.release_reset();
+                    bench.step();
+                    bench.step();
+                    bench.cal_ctrl(kAllLines);
+                    progress(ctx, "CAL_CTRL start with every line, first cycle after reset");
+                    bench.step();
+                    wait_for(ctx, [&] { return bench.out().busy == kAllLines; }, 4, "attempts on every line");
+                    wait_for(ctx, [&] { return bench.out().busy == 0; }, kStartupBudget, "end of the attempts");
+                    bench.run_cycles(16);
+                    expect_pass(ctx, kAllLines, "after reset");
+                    ctx.expect.score(!bench.out().all_done, "startup done shown with the rail off");
+                  }});
+
+  // Software calibration
+  list.push_back({"cal_ctrl_rail_off", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    power_on(ctx);
+                    const uint32_t mask = 0x0A5;
+                    bench.cal_ctrl(mask);
+                    wait_for(ctx, [&] { return bench.out().busy == mask; }, 4, "attempts on the masked lines");
+                    bench.run_cycles(20000);
+                    bench.cal_ctrl(mask | 0x002);
+                    const auto before = ctx.model.results().size();
+                    wait_for(ctx, [&] { return bench.out().busy == (mask | 0x002); }, 4, "attempt on line 1");
+                    ctx.expect.score(ctx.model.results().size() == before, "a calibrating line restarted");
+                    wait_for(ctx, [&] { return bench.out().busy == 0; }, kStartupBudget, "end of the attempts");
+                    bench.run_cycles(16);
+                    expect_pass(ctx, mask | 0x002, "masked lines");
+                    for (int line = 0; line < kLines; ++line) {
+                      if ((mask | 0x002) >> line & 1u) continue;
+                      ctx.expect.score(ctx.model.results_of(line).empty(), format("unmasked line %lld ran", line));
+                    }
+                    ctx.expect.score((bench.out().passed & (mask | 0x002)) == (mask | 0x002),
+                                     "CAL_RESULT.PASSED misses a masked line");
+                  }});
+  list.push_back({"cal_ctrl_rail_on", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int coarse = 5;
+                    bench.ring(coarse).faults.stuck = true;
+                    bench.ring(coarse).faults.stuck_until_ps = 60 * kPsPerUs;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(20 * kCyclesPerUs);
+                    ctx.expect.score(!(bench.in.fine_mode >> coarse & 1u), "phase 5 in fine mode after giving up");
+                    const size_t before = ctx.model.results_of(0).size();
+                    bench.cal_ctrl(0x0FF);
+                    progress(ctx, "CAL_CTRL start on phases 0 to 7 with the rail regulating");
+                    bench.run_cycles(8);
+                    ctx.expect.score(bench.out().skipped == (0xFFu & ~(1u << coarse)),
+                                     format("CAL_STATUS.SKIPPED 0x%llx, expected the fine-mode phases",
+                                            bench.out().skipped));
+                    ctx.expect.score(bench.out().busy == (1u << coarse),
+                                     format("CAL_STATUS.BUSY 0x%llx, expected the coarse-only phase", bench.out().busy));
+                    wait_for(ctx, [&] { return bench.out().busy == 0; }, kStartupBudget, "end of the attempt");
+                    bench.run_cycles(16);
+                    expect_pass(ctx, 1u << coarse, "coarse-only phase");
+                    ctx.expect.score(ctx.model.results_of(0).size() == before, "a skipped phase ran");
+                    ctx.expect.score(bench.in.fine_mode >> coarse & 1u, "phase 5 not back in fine mode");
+                  }});
+
+  // Ring at the crossing's limit
+  list.push_back({"crossing_limit", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    bench.in.cfg.target = 4040;
+                    bench.place_code(0, 32, 1.024e7 / 2500.3);
+                    bench.place_code(1, 32, 1.024e7 / 2510.0);
+                    bench.place_code(2, 32, 1.024e7 / 2450.0);
+                    progress(ctx, "rings at 399.95, 398.4 and 408.2 MHz at code 32, TARGET 4040");
+                    power_on(ctx);
+                    const uint64_t from = bench.cycle();
+                    bench.cal_ctrl(0x007);
+                    wait_for(ctx, [&] { return bench.out().busy == 0x007; }, 4, "attempts");
+                    expect_give_up(ctx, 2, kCauseRunaway, from, kGiveUpBudget);
+                    wait_for(ctx, [&] { return (bench.out().busy & 0x003) == 0; }, kStartupBudget, "end of the attempts");
+                    bench.run_cycles(16);
+                    expect_pass(ctx, 0x003, "rings at and below 400 MHz");
+                  }});
+
+  // Recovery start on a coarse-only phase
+  list.push_back({"recover_coarse", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 4;
+                    bench.ring(phase).faults.stuck = true;
+                    bench.ring(phase).faults.stuck_until_ps = 60 * kPsPerUs;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(10 * kCyclesPerUs);
+                    ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 4 in fine mode after giving up");
+                    bench.recover(phase);
+                    progress(ctx, "fault manager starts a recovery attempt on phase 4");
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 8, "recovery attempt");
+                    wait_for(ctx, [&] { return !(bench.out().busy >> phase & 1u); }, 200 * kCyclesPerUs,
+                             "end of the recovery attempt");
+                    bench.run_cycles(64);
+                    expect_pass(ctx, 1u << phase, "recovered phase");
+                    ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 4 not back in fine mode");
+                    ctx.expect.score(bench.play(phase).pulses > 100, "phase 4 stopped switching during its attempt");
+                  }});
+
+  // Recalibration of a phase taken out, then its return
+  list.push_back({"recal_strobe", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 7;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(2000);
+                    const size_t before = ctx.model.results_of(phase).size();
+                    bench.shed(phase);
+                    progress(ctx, "phase 7 taken out");
+                    wait_for(ctx, [&] { return bench.in.recal >> phase & 1u; }, 200, "recalibration strobe");
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 8, "recalibration attempt");
+                    wait_for(ctx, [&] { return ctx.model.results_of(phase).size() > before; }, 200 * kCyclesPerUs,
+                             "end of the recalibration");
+                    expect_pass(ctx, 1u << phase, "recalibrated phase");
+                    bench.add(phase);
+                    wait_for(ctx, [&] { return bench.in.active >> phase & 1u; }, 64, "return to rotation");
+                    bench.run_cycles(4000);
+                    ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 7 returned out of fine mode");
+                  }});
+
+  // Return during the recalibration of a fine-mode phase aborts it
+  list.push_back({"add_abort_fine", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 6;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(2000);
+                    const int good = bench.out().trim[phase];
+                    bench.shed(phase);
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 600, "recalibration attempt");
+                    wait_for(ctx, [&] { return ctx.model.attempt_first_window(phase) != kNoWindow; }, 30000,
+                             "SAR windows");
+                    const int64_t middle = ctx.model.window_start(ctx.model.attempt_first_window(phase) + 2) + 1000;
+                    bench.run_until([&] { return static_cast<int64_t>(bench.cycle()) >= middle; }, 20000);
+                    const size_t before = ctx.model.results_of(phase).size();
+                    bench.add(phase);
+                    progress(ctx, "phase 6 added back in SAR window 3");
+                    wait_for(ctx, [&] { return ctx.model.results_of(phase).size() > before; }, 16, "abort");
+                    const Result abort = last_result(ctx, phase);
+                    ctx.expect.score(abort.aborted, format("phase 6 ended with cause %lld, not an abort", abort.cause));
+                    bench.run_cycles(64);
+                    ctx.expect.score(!(bench.out().ring_en >> phase & 1u) && !(bench.out().busy >> phase & 1u),
+                                     "ring on or attempt running after the abort");
+                    ctx.expect.score(bench.out().trim[phase] == good,
+                                     format("trim %lld after the abort, last good %lld", bench.out().trim[phase], good));
+                    ctx.expect.score(ctx.model.results_of(phase).size() == before + 1, "abort raised a result");
+                    wait_for(ctx, [&] { return bench.in.active >> phase & 1u; }, 200, "return to rotation");
+                    ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 6 returned out of fine mode");
+                  }});
+
+  // Return during a coarse-only phase's retry lets the attempt go on
+  list.push_back({"add_continue_coarse", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 5;
+                    power_on(ctx);
+                    bench.rail(kRailCalibrate);
+                    ctx.expect.score(glitch_verify(ctx, phase, 1, 10), "verify window of phase 5 not placed");
+                    wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+                    regulate(ctx);
+                    bench.run_cycles(100);
+                    ctx.expect.score(ctx.model.results_of(phase).size() == 1 && (bench.out().busy >> phase & 1u),
+                                     "phase 5 not in its retry after one failed attempt");
+                    bench.run_cycles(6000);
+                    bench.shed(phase);
+                    bench.run_cycles(600);
+                    bench.add(phase);
+                    progress(ctx, "coarse-only phase 5 taken out and added back during its retry");
+                    bench.run_cycles(16);
+                    ctx.expect.score(bench.in.active >> phase & 1u, "coarse-only phase 5 not back at once");
+                    wait_for(ctx, [&] { return !(bench.out().busy >> phase & 1u); }, 200 * kCyclesPerUs,
+                             "end of the retry");
+                    bench.run_cycles(16);
+                    const auto results = ctx.model.results_of(phase);
+                    ctx.expect.score(results.size() == 2 && !results.back().aborted && results.back().cause == 0,
+                                     format("phase 5: %lld results, the last aborted %lld cause %lld",
+                                            (long long)results.size(), results.back().aborted, results.back().cause));
+                    ctx.expect.score(bench.out().table[phase].retries == 1,
+                                     format("retry count %lld after the return, expected 1 carried over",
+                                            bench.out().table[phase].retries));
+                    bench.run_cycles(4000);
+                    ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 5 not in fine mode after its pass");
+                  }});
+
+  // Deltas for a phase out of rotation with a passed trim
+  list.push_back({"deltas_out_of_rotation", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 3;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(2000);
+                    const size_t before = ctx.model.results_of(phase).size();
+                    bench.shed(phase);
+                    wait_for(ctx, [&] { return ctx.model.results_of(phase).size() > before; }, 200 * kCyclesPerUs,
+                             "end of the recalibration");
+                    expect_pass(ctx, 1u << phase, "recalibrated phase");
+                    const int passed = bench.out().trim[phase];
+                    const uint64_t now = bench.now_ps();
+                    bench.temp.points = {{now, 25.0}, {now + 500 * kPsPerUs, 75.0}};
+                    progress(ctx, "phase 3 out of rotation, temperature 25 C to 75 C over 500 us");
+                    const size_t steps = ctx.model.steps().size();
+                    bench.run_cycles(550 * kCyclesPerUs);
+                    int net = 0;
+                    for (size_t index = steps; index < ctx.model.steps().size(); ++index) {
+                      net += ctx.model.steps()[index].direction;
+                    }
+                    ctx.expect.score(net != 0, "no replica step while phase 3 was out");
+                    ctx.expect.score(bench.out().trim[phase] == passed + net,
+                                     format("phase 3 trim %lld, passed at %lld with %lld deltas since",
+                                            bench.out().trim[phase], passed, net));
+                    bench.add(phase);
+                    wait_for(ctx, [&] { return bench.in.active >> phase & 1u; }, 200, "return to rotation");
+                    bench.run_cycles(4000);
+                  }});
+
+  return list;
+}
+
+}  // namespace
+
+const std::vector<Case>& cases() {
+  static const std::vector<Case> list = build_cases();
+  return list;
+}
+
+}  // namespace mrt::tb

@@ -1,0 +1,694 @@
+// Calibration reference model and invariant checks
+
+#include "cal_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+#include <sstream>
+
+namespace mrt::tb {
+
+namespace {
+
+constexpr int kHealthCycles = 256;
+constexpr int kHealthSettle = 48;
+constexpr int kResultSlack = 72;
+constexpr int kStallSlackBefore = 4;
+constexpr int kStallSlackAfter = 24;
+constexpr double kStepOverTwoPs = 1200.0;
+constexpr double kSpanMargin = 0.02;
+
+// One legal end of an attempt
+struct Outcome {
+  int cause = 0;
+  int64_t from = 0;
+  int64_t to = 0;
+  int code = -1;
+};
+
+std::string text(const char* format, long long a = 0, long long b = 0, long long c = 0, long long d = 0,
+                 long long e = 0) {
+  char buffer[256];
+  std::snprintf(buffer, sizeof buffer, format, a, b, c, d, e);
+  return buffer;
+}
+
+bool bit(uint32_t word, int index) { return (word >> index) & 1u; }
+
+}  // namespace
+
+Model::Model(const CalBench& bench) : bench_(bench) {
+  restore_expect_.fill(-1);
+  gave_up_cycle_.fill(0);
+  retry_due_.fill(0);
+  give_up_at_.fill(0);
+  abort_check_at_.fill(0);
+  for (int line = 0; line < kLines; ++line) {
+    lines_[line].trims.push_back({0, 32});
+    lines_[line].ring_en.push_back({0, false});
+  }
+}
+
+std::vector<Check*> Model::checks() {
+  return {&attempt, &sar, &table, &retries, &gaps, &fine_trim, &sar_trim, &tracking_check, &deltas, &reset_check};
+}
+
+std::vector<Result> Model::results_of(int line) const {
+  std::vector<Result> list;
+  for (const auto& result : results_) {
+    if (result.line == line) list.push_back(result);
+  }
+  return list;
+}
+
+int64_t Model::attempt_first_window(int line) const {
+  const LineRecord& record = lines_[line];
+  if (!record.busy || !phase_known_) return kNoWindow;
+  for (const auto& change : record.trims) {
+    if (change.first > record.start_cycle + 2) {
+      return window_index(static_cast<int64_t>(change.first) + kGapCycles) - 1;
+    }
+  }
+  return kNoWindow;
+}
+
+std::string Model::where(int line) const { return text("cycle %lld line %lld: ", (long long)bench_.cycle(), line); }
+
+int Model::trim_at(int line, uint64_t cycle) const {
+  const auto& trims = lines_[line].trims;
+  int value = 32;
+  for (auto it = trims.rbegin(); it != trims.rend(); ++it) {
+    if (it->first <= cycle) {
+      value = it->second;
+      break;
+    }
+  }
+  return value;
+}
+
+uint64_t Model::first_enable(int line, uint64_t from, uint64_t to) const {
+  for (const auto& change : lines_[line].ring_en) {
+    if (change.second && change.first >= from && change.first <= to) return change.first;
+  }
+  return 0;
+}
+
+int64_t Model::window_index(int64_t cycle) const {
+  const double offset = static_cast<double>(cycle - gap_start() - kGapCycles);
+  return static_cast<int64_t>(std::floor(offset / kFrameCycles));
+}
+
+Span Model::cycles_span(const CalBench& bench, int line, int code, int64_t first_cycle, int64_t cycles) const {
+  const Ring& ring = bench.ring(line);
+  const double t0 = static_cast<double>(first_cycle) * kPeriodPs;
+  const double t1 = t0 + static_cast<double>(cycles) * kPeriodPs;
+  if (ring.faults.stuck && ring.faults.stuck_at_ps <= static_cast<uint64_t>(t1) &&
+      ring.faults.stuck_until_ps > static_cast<uint64_t>(t0)) {
+    return Span{0, 0};
+  }
+
+  // Integrate the edge rate over the span
+  auto rate = [&](double t) {
+    const uint64_t at = static_cast<uint64_t>(t);
+    return 1.0 / ring.period_ps(code, bench.temp.at(at), at);
+  };
+  const double x = (t1 - t0) / 6.0 * (rate(t0) + 4.0 * rate((t0 + t1) / 2.0) + rate(t1));
+  int glitches = 0;
+  for (uint64_t at : ring.glitches_applied()) {
+    if (static_cast<double>(at) >= t0 && static_cast<double>(at) < t1) ++glitches;
+  }
+  Span span;
+  span.lo = static_cast<int>(std::floor(x - kSpanMargin)) + glitches;
+  span.hi = static_cast<int>(std::floor(x + kSpanMargin)) + 1 + glitches;
+  return span;
+}
+
+Span Model::window_span(const CalBench& bench, int line, int code, int64_t index) const {
+  return cycles_span(bench, line, code, window_start(index), kWindowCycles);
+}
+
+void Model::learn_gap(uint64_t cycle, int line) {
+  const int64_t at = static_cast<int64_t>(cycle);
+  if (!phase_known_) {
+    phase_known_ = true;
+    gap_lo_ = at - kGapCycles;
+    gap_hi_ = at;
+    gaps.score(true);
+    return;
+  }
+  const int64_t frames = static_cast<int64_t>(std::llround(static_cast<double>(at - gap_hi_) / kFrameCycles));
+  const int64_t folded = at - frames * kFrameCycles;
+  const int64_t lo = std::max(gap_lo_, folded - kGapCycles);
+  const int64_t hi = std::min(gap_hi_, folded);
+  if (gaps.score(lo <= hi, where(line) + text("SAR trim written %lld cycles into the frame, outside the gap",
+                                              (long long)(folded - gap_lo_)))) {
+    gap_lo_ = lo;
+    gap_hi_ = hi;
+  }
+}
+
+void Model::reset_seen(CalBench& bench) {
+  (void)bench;
+  reset_cycle_ = bench.cycle();
+  phase_known_ = false;
+  tracking_ = false;
+  frozen_ = false;
+  has_partner_ = false;
+  for (auto& record : lines_) {
+    record.busy = false;
+    record.fails_before = 0;
+    record.passed = false;
+    record.last_good = 32;
+    record.deltas_since_pass = 0;
+    record.expect_give_up_check = -1;
+  }
+  queued_.fill(0);
+  restore_expect_.fill(-1);
+  retry_due_.fill(0);
+  give_up_at_.fill(0);
+}
+
+void Model::observe(CalBench& bench) {
+  const uint64_t now = bench.cycle();
+  const Outputs& out = bench.out();
+  const Outputs& prev = bench.prev_out();
+  const Inputs& sampled = bench.sampled();
+
+  // Check the outputs held in reset
+  if (!bench.in.rst_n || !sampled.rst_n) {
+    bool idle = out.ring_en == 0;
+    for (int line = 0; line < kLines; ++line) idle = idle && out.trim[line] == 32;
+    reset_check.score(idle, where(0) + "ring enabled or trim off 32 in reset");
+    for (int line = 0; line < kLines; ++line) {
+      if (lines_[line].trims.back().second != out.trim[line]) lines_[line].trims.push_back({now, out.trim[line]});
+      if (lines_[line].ring_en.back().second != bit(out.ring_en, line)) {
+        lines_[line].ring_en.push_back({now, bit(out.ring_en, line)});
+      }
+    }
+    return;
+  }
+
+  // Record trims and ring enables
+  for (int line = 0; line < kLines; ++line) {
+    LineRecord& record = lines_[line];
+    if (record.trims.back().second != out.trim[line]) {
+      record.trims.push_back({now, out.trim[line]});
+      if (bit(prev.busy, line) && bit(out.busy, line) && !bit(out.result_valid, line) &&
+          now > record.start_cycle + 2) {
+        learn_gap(now, line);
+      }
+    }
+    if (record.ring_en.back().second != bit(out.ring_en, line)) record.ring_en.push_back({now, bit(out.ring_en, line)});
+  }
+
+  // Follow the fault manager's answers
+  for (int line = 0; line < kLines; ++line) {
+    if (bit(sampled.retry, line)) retry_due_[line] = now + 2;
+    if (bit(sampled.give_up, line)) {
+      give_up_at_[line] = now;
+      gave_up_cycle_[line] = now;
+      if (line == kReplica) {
+        frozen_ = true;
+        tracking_ = false;
+      }
+    }
+    if (give_up_at_[line] != 0 && now == give_up_at_[line] + 2) {
+      retries.score(out.table[line].gave_up && !bit(out.busy, line),
+                    where(line) + "give-up not shown in CAL_TABLE, or a new attempt started");
+    }
+    if (give_up_at_[line] != 0 && now > give_up_at_[line] && now < give_up_at_[line] + 32 &&
+        !bit(prev.busy, line) && bit(out.busy, line) && !sampled.cal_start && !bit(sampled.recover, line) &&
+        !bit(sampled.recal, line)) {
+      retries.miss(where(line) + "attempt started after give-up");
+    }
+  }
+
+  // Attempt starts
+  for (int line = 0; line < kLines; ++line) {
+    LineRecord& record = lines_[line];
+    if (!bit(prev.busy, line) && bit(out.busy, line)) {
+      record.busy = true;
+      record.start_cycle = now;
+      if (retry_due_[line] != 0) {
+        retries.score(now <= retry_due_[line], where(line) + "retry started late");
+        retry_due_[line] = 0;
+      }
+      if (line == kReplica) tracking_ = false;
+    }
+    if (retry_due_[line] != 0 && now > retry_due_[line]) {
+      retries.miss(where(line) + "retry answered but no attempt started");
+      retry_due_[line] = 0;
+    }
+  }
+
+  // Results and aborts
+  for (int line = 0; line < kLines; ++line) {
+    if (bit(out.result_valid, line)) on_result(bench, line);
+    if (bit(out.aborted, line)) {
+      Result result;
+      result.cycle = now;
+      result.line = line;
+      result.aborted = true;
+      result.start_cycle = lines_[line].start_cycle;
+      results_.push_back(result);
+      lines_[line].busy = false;
+      if (line < kPhases && lines_[line].passed) {
+        restore_expect_[line] = lines_[line].last_good + lines_[line].deltas_since_pass;
+      }
+      abort_check_at_[line] = now + 2;
+    }
+    if (abort_check_at_[line] != 0 && now == abort_check_at_[line]) {
+      attempt.score(!bit(out.ring_en, line) && !bit(out.busy, line) && out.cause[line] == 0,
+                    where(line) + "ring still enabled or attempt still running after an abort");
+      abort_check_at_[line] = 0;
+    }
+  }
+
+  check_trims(bench);
+
+  // Judge the replica's tracking windows
+  if (tracking_ && phase_known_ && static_cast<int64_t>(now) >= window_start(track_next_window_ + 1) + 16) {
+    judge_tracking_window(bench, track_next_window_);
+    ++track_next_window_;
+  }
+}
+
+void Model::on_result(CalBench& bench, int line) {
+  const Outputs& out = bench.out();
+  LineRecord& record = lines_[line];
+  Result result;
+  result.cycle = bench.cycle();
+  result.line = line;
+  result.cause = out.cause[line];
+  result.code = out.table[line].code;
+  result.start_cycle = record.start_cycle;
+  result.tracking = !bit(bench.prev_out().busy, line);
+
+  if (result.tracking) {
+    // Judge the window that raised it
+    results_.push_back(result);
+    if (line != kReplica || !tracking_ || !phase_known_) {
+      attempt.miss(where(line) + "result outside an attempt");
+      return;
+    }
+    judge_tracking_window(bench, track_next_window_);
+    ++track_next_window_;
+    tracking_ = false;
+    record.fails_before = record.fails_before >= 3 ? 0 : record.fails_before + 1;
+    return;
+  } else {
+    judge_attempt(bench, line, record.start_cycle, result);
+    result.judged = true;
+    record.busy = false;
+  }
+
+  // Table and retry count of this attempt
+  const TableEntry& entry = out.table[line];
+  table.score(entry.retries == std::min(record.fails_before, 3),
+              where(line) + text("CAL_TABLE.RETRIES %lld, the model %lld", entry.retries, record.fails_before));
+  if (result.cause == kCauseNone) {
+    table.score(entry.passed && entry.cause == 0 && entry.code == out.trim[line],
+                where(line) + text("pass recorded as passed %lld cause %lld code %lld, trim %lld", entry.passed,
+                                   entry.cause, entry.code, out.trim[line]));
+    record.fails_before = 0;
+    record.passed = true;
+    record.last_good = out.trim[line];
+    record.deltas_since_pass = 0;
+    if (line < kPhases) queued_[line] = 0;
+    if (line == kReplica) {
+      tracking_ = true;
+      frozen_ = false;
+      track_code_ = out.trim[line];
+      track_base_ = out.trim[line];
+      has_partner_ = false;
+      track_next_window_ = window_index(static_cast<int64_t>(bench.cycle())) + 1;
+    }
+  } else {
+    table.score(!entry.passed && entry.cause == result.cause,
+                where(line) + text("failure with cause %lld recorded as passed %lld cause %lld", result.cause,
+                                   entry.passed, entry.cause));
+    record.fails_before = record.fails_before >= 3 ? 0 : record.fails_before + 1;
+    record.passed = false;
+    if (line < kPhases) queued_[line] = 0;
+    if (line == kReplica) tracking_ = false;
+  }
+  results_.push_back(result);
+}
+
+void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Result& result) {
+  const CalConfig& cfg = bench.sampled().cfg;
+  const Ring& ring = bench.ring(line);
+  const int64_t r = static_cast<int64_t>(result.cycle);
+  std::vector<Outcome> outcomes;
+  bool ended = false;
+
+  const uint64_t en = first_enable(line, start > 2 ? start - 2 : 0, result.cycle);
+  if (en == 0 && !bit(bench.out().ring_en, line) && trim_at(line, start) != 32) {
+    attempt.miss(where(line) + "attempt without its ring enabled");
+    return;
+  }
+  const int64_t enable = en != 0 ? static_cast<int64_t>(en) : static_cast<int64_t>(start);
+  sar.score(trim_at(line, static_cast<uint64_t>(enable)) == 32,
+            where(line) + text("ring enabled at trim %lld", trim_at(line, static_cast<uint64_t>(enable))));
+
+  // Add an outcome, ending the list at a certain failure
+  auto add = [&](int cause, int64_t from, int64_t to, int code, bool certain) {
+    if (ended) return;
+    outcomes.push_back({cause, from, to, code});
+    if (certain) ended = true;
+  };
+
+  // Stopped ring at any time in the attempt
+  if (ring.faults.stuck && ring.faults.stuck_until_ps > static_cast<uint64_t>(enable) * kPeriodPs) {
+    const int64_t stuck = std::max<int64_t>(enable, static_cast<int64_t>(ring.faults.stuck_at_ps / kPeriodPs));
+    const int64_t freed = ring.faults.stuck_until_ps == kNeverPs
+                              ? INT64_MAX
+                              : static_cast<int64_t>(ring.faults.stuck_until_ps / kPeriodPs);
+    const int64_t latest = std::max(stuck, enable + kHealthSettle) + cfg.stall_limit + kStallSlackAfter;
+    if (stuck <= r && freed - stuck >= cfg.stall_limit - kStallSlackBefore) {
+      add(kCauseStopped, stuck + cfg.stall_limit - kStallSlackBefore, latest, -1, freed >= latest);
+    }
+  }
+
+  // Health check
+  const int64_t health_end = enable + kHealthCycles;
+  if (ring.faults.fast && static_cast<int64_t>(ring.faults.fast_at_ps / kPeriodPs) <= r &&
+      ring.faults.fast_period_ps < kStepOverTwoPs) {
+    const int64_t fast = std::max<int64_t>(enable, static_cast<int64_t>(ring.faults.fast_at_ps / kPeriodPs));
+    add(kCauseRunaway, fast, fast + 40, -1, true);
+  }
+  const Span health = cycles_span(bench, line, 32, enable + 4, kHealthCycles);
+  const int health_min = cfg.min_count / 16;
+  const int health_max = cfg.max_count / 16;
+  if (health.hi > health_max) {
+    add(kCauseRunaway, health_end - 8, health_end + kHealthSettle + 32, -1, health.lo > health_max);
+  }
+  if (health.lo < health_min) add(kCauseStopped, enable, health_end + kHealthSettle + 32, -1, health.hi < health_min);
+
+  // SAR windows, placed by the first trial write
+  uint64_t first_write = 0;
+  for (const auto& change : lines_[line].trims) {
+    if (change.first > static_cast<uint64_t>(enable) && change.first < result.cycle) {
+      first_write = change.first;
+      break;
+    }
+  }
+  if (!ended && phase_known_) {
+    int64_t first_window = 0;
+    if (first_write != 0) {
+      first_window = window_index(static_cast<int64_t>(first_write) + kGapCycles) - 1;
+    } else {
+      first_window = window_index(health_end) + 1;
+    }
+    sar.score(window_start(first_window) >= health_end - 8 &&
+                  window_start(first_window) - kFrameCycles < health_end + kHealthSettle + 16,
+              where(line) + text("first SAR window starts %lld cycles after the health check",
+                                 (long long)(window_start(first_window) - health_end)));
+
+    // Six trials, MSB first from 32
+    int trial = 32;
+    int k = -1;
+    std::vector<int> k_choices;
+    for (int step = 0; step < 6 && !ended; ++step) {
+      const int64_t index = first_window + step;
+      if (window_end(index) > r + 8) break;
+      const int bit_index = 5 - step;
+      const int seen = trim_at(line, static_cast<uint64_t>(window_start(index) + kWindowCycles / 2));
+      sar.score(seen == trial, where(line) + text("trial %lld at code %lld, the model expects %lld", step + 1, seen,
+                                                  trial));
+      const Span span = window_span(bench, line, trial, index);
+      if (span.hi > cfg.max_count) {
+        add(kCauseRunaway, window_end(index), window_end(index) + kResultSlack, -1, span.lo > cfg.max_count);
+      }
+      if (span.lo < cfg.min_count) {
+        add(kCauseStopped, window_start(index), window_end(index) + kResultSlack, -1, span.hi < cfg.min_count);
+      }
+      if (ended) break;
+      if (step < 5) {
+        const int next = trim_at(line, static_cast<uint64_t>(window_start(index + 1) + kWindowCycles / 2));
+        const bool kept = (next >> bit_index) & 1;
+        if (window_end(index + 1) <= r + 8) {
+          sar.score(kept ? span.can_reach(cfg.target) : span.can_miss(cfg.target),
+                    where(line) + text("trial %lld code %lld with counts %lld..%lld", step + 1, trial, span.lo,
+                                       span.hi) +
+                        (kept ? " kept its bit" : " dropped its bit"));
+        }
+        trial = (kept ? trial : trial & ~(1 << bit_index)) | (1 << (bit_index - 1));
+      } else {
+        if (span.can_reach(cfg.target)) k_choices.push_back(trial);
+        if (span.can_miss(cfg.target)) k_choices.push_back(trial & ~1);
+        for (int choice : k_choices) {
+          if (choice == 0 || choice == 63) {
+            add(kCauseRail, window_end(index), window_end(index) + kResultSlack, -1, k_choices.size() == 1);
+          }
+        }
+      }
+    }
+
+    // Verify k, k again and k + 1
+    const int64_t verify = first_window + 6;
+    if (!ended && window_end(verify + 2) <= r + 8) {
+      k = trim_at(line, static_cast<uint64_t>(window_start(verify) + kWindowCycles / 2));
+      const int k_again = trim_at(line, static_cast<uint64_t>(window_start(verify + 1) + kWindowCycles / 2));
+      const int k_next = trim_at(line, static_cast<uint64_t>(window_start(verify + 2) + kWindowCycles / 2));
+      const bool legal = std::find(k_choices.begin(), k_choices.end(), k) != k_choices.end() && k != 0 && k != 63;
+      sar.score(legal && k_again == k && k_next == k + 1,
+                where(line) + text("verify codes %lld %lld %lld after trial code %lld", k, k_again, k_next, trial));
+      const Span first = window_span(bench, line, k, verify);
+      const Span second = window_span(bench, line, k, verify + 1);
+      const Span above = window_span(bench, line, k + 1, verify + 2);
+      const int64_t from = window_end(verify + 2);
+      std::set<std::pair<int, int>> seen;
+      for (int a = first.lo; a <= first.hi; ++a) {
+        for (int b = second.lo; b <= second.hi; ++b) {
+          if (std::abs(a - b) > cfg.glitch_tol) {
+            if (seen.insert({kCauseGlitch, -1}).second) add(kCauseGlitch, window_end(verify + 1), from + kResultSlack, -1, false);
+            continue;
+          }
+          for (int count_k : {a, b}) {
+            for (int count_k1 = above.lo; count_k1 <= above.hi; ++count_k1) {
+              const int dist_k = std::abs(count_k - cfg.target);
+              const int dist_k1 = std::abs(count_k1 - cfg.target);
+              const bool bracket = count_k >= cfg.target - 1 && count_k1 <= cfg.target;
+              const int code = dist_k <= dist_k1 ? k : k + 1;
+              if (!bracket || std::min(dist_k, dist_k1) > cfg.bracket_limit) {
+                if (seen.insert({kCauseBracket, -1}).second) add(kCauseBracket, from, from + kResultSlack, -1, false);
+              } else if (seen.insert({kCauseNone, code}).second) {
+                add(kCauseNone, from, from + kResultSlack, code, false);
+              }
+            }
+          }
+        }
+      }
+    }
+  } else if (!ended && !phase_known_) {
+    attempt.note(where(line) + "window placement unknown, SAR not judged");
+  }
+
+  // Match the design's result against the legal ends
+  const TableEntry& entry = bench.out().table[line];
+  bool matched = false;
+  for (const Outcome& outcome : outcomes) {
+    if (outcome.cause != result.cause || r < outcome.from || r > outcome.to) continue;
+    if (outcome.cause == kCauseNone && outcome.code != entry.code) continue;
+    matched = true;
+  }
+  std::ostringstream legal;
+  for (const Outcome& outcome : outcomes) {
+    legal << " cause " << outcome.cause << " in " << outcome.from << ".." << outcome.to;
+    if (outcome.cause == kCauseNone) legal << " code " << outcome.code;
+    legal << ";";
+  }
+  attempt.score(matched, where(line) + text("attempt from %lld ended with cause %lld code %lld; legal:",
+                                            (long long)start, result.cause, entry.code) +
+                             legal.str());
+
+  // A pass must follow from its own counts
+  if (result.cause == kCauseNone && phase_known_ && first_write != 0) {
+    const int64_t first_window = window_index(static_cast<int64_t>(first_write) + kGapCycles) - 1;
+    const int64_t verify = first_window + 6;
+    const int k = trim_at(line, static_cast<uint64_t>(window_start(verify) + kWindowCycles / 2));
+    const Span first = window_span(bench, line, k, verify);
+    const Span second = window_span(bench, line, k, verify + 1);
+    const Span above = window_span(bench, line, k + 1, verify + 2);
+    const bool in_span = ((entry.count_k >= first.lo && entry.count_k <= first.hi) ||
+                          (entry.count_k >= second.lo && entry.count_k <= second.hi)) &&
+                         entry.count_k1 >= above.lo && entry.count_k1 <= above.hi;
+    const int dist_k = std::abs(entry.count_k - cfg.target);
+    const int dist_k1 = std::abs(entry.count_k1 - cfg.target);
+    const int code = dist_k <= dist_k1 ? k : k + 1;
+    const bool rule = entry.count_k >= cfg.target - 1 && entry.count_k1 <= cfg.target &&
+                      std::min(dist_k, dist_k1) <= cfg.bracket_limit && code == entry.code;
+    table.score(in_span && rule,
+                where(line) + text("CAL_COUNT %lld/%lld for k %lld code %lld; the model reads %lld", entry.count_k,
+                                   entry.count_k1, k, entry.code, first.lo) +
+                    text("..%lld and %lld..%lld", first.hi, above.lo, above.hi));
+  }
+}
+
+void Model::judge_tracking_window(CalBench& bench, int64_t index) {
+  const CalConfig& cfg = bench.sampled().cfg;
+  const int seen_code = trim_at(kReplica, static_cast<uint64_t>(window_start(index) + kWindowCycles / 2));
+  tracking_check.score(seen_code == track_code_,
+                       where(kReplica) + text("tracking window at code %lld, the model expects %lld", seen_code,
+                                              track_code_));
+  const Span span = window_span(bench, kReplica, track_code_, index);
+
+  // What the design did after the window
+  const int64_t from = window_end(index) - 2;
+  const int64_t to = window_start(index + 1) + 16;
+  int cause = 0;
+  for (const Result& result : results_) {
+    if (result.line == kReplica && result.tracking && static_cast<int64_t>(result.cycle) > from &&
+        static_cast<int64_t>(result.cycle) <= to) {
+      cause = result.cause;
+    }
+  }
+  int direction = 0;
+  for (const auto& move : replica_moves_) {
+    if (static_cast<int64_t>(move.first) > from && static_cast<int64_t>(move.first) <= to) direction += move.second;
+  }
+
+  // What the rules allow
+  bool glitch_possible = false;
+  bool glitch_certain = false;
+  bool up_possible = false;
+  bool up_certain = false;
+  bool down_possible = false;
+  bool down_certain = false;
+  const int high = cfg.target + cfg.track_threshold;
+  const int low = cfg.target - cfg.track_threshold;
+  if (has_partner_) {
+    const int spread_max = std::max(span.hi - partner_.lo, partner_.hi - span.lo);
+    const int spread_min = std::max(0, std::max(span.lo - partner_.hi, partner_.lo - span.hi));
+    glitch_possible = spread_max > cfg.glitch_tol;
+    glitch_certain = spread_min > cfg.glitch_tol;
+    const bool agree = !glitch_certain;
+    up_possible = agree && span.hi > high && partner_.hi > high;
+    up_certain = !glitch_possible && span.lo > high && partner_.lo > high;
+    down_possible = agree && span.lo < low && partner_.lo < low;
+    down_certain = !glitch_possible && span.hi < low && partner_.hi < low;
+  }
+  if (partner_loose_) {
+    up_certain = false;
+    down_certain = false;
+  }
+  auto past_bound = [&](int code) { return std::abs(code - track_base_) > cfg.drift_bound || code <= 0 || code >= 63; };
+
+  const std::string detail = where(kReplica) + text("window %lld code %lld counts %lld..%lld", (long long)index,
+                                                    track_code_, span.lo, span.hi) +
+                             (has_partner_ ? text(" partner %lld..%lld", partner_.lo, partner_.hi) : " no partner");
+  if (cause == kCauseGlitch) {
+    ++glitch_tracking_seen_;
+    tracking_check.score(glitch_possible && direction == 0, detail + text(": measurement glitch raised, step %lld",
+                                                                          direction));
+    tracking_ = false;
+  } else if (cause == kCauseDrift) {
+    const bool possible = (up_possible && past_bound(track_code_ + 1)) ||
+                          (down_possible && past_bound(track_code_ - 1)) || past_bound(track_code_);
+    tracking_check.score(possible, detail + ": replica drift raised");
+    tracking_ = false;
+  } else if (cause != 0) {
+    tracking_check.miss(detail + text(": cause %lld raised while tracking", cause));
+    tracking_ = false;
+  } else if (direction != 0) {
+    const bool legal = (direction == 1 && up_possible) || (direction == -1 && down_possible);
+    tracking_check.score(legal && !past_bound(track_code_ + direction),
+                         detail + text(": code stepped by %lld", direction));
+    track_code_ += direction;
+    has_partner_ = false;
+    partner_loose_ = false;
+  } else {
+    tracking_check.score(!glitch_certain && !up_certain && !down_certain, detail + ": nothing done");
+    partner_ = span;
+    has_partner_ = true;
+    partner_loose_ = false;
+  }
+}
+
+void Model::queue_deltas(CalBench& bench, int direction) {
+  const Inputs& sampled = bench.sampled();
+  for (int phase = 0; phase < kPhases; ++phase) {
+    const bool calibrating = bit(bench.out().busy, phase) || bit(bench.prev_out().busy, phase);
+    if (lines_[phase].passed && bit(sampled.fine_mode, phase) && !calibrating) {
+      queued_[phase] += direction;
+      lines_[phase].deltas_since_pass += direction;
+    }
+  }
+}
+
+void Model::check_trims(CalBench& bench) {
+  const Outputs& out = bench.out();
+  const Outputs& prev = bench.prev_out();
+  const Inputs& sampled = bench.sampled();
+  for (int phase = 0; phase < kPhases; ++phase) {
+    const int change = out.trim[phase] - prev.trim[phase];
+    const bool fine = bit(sampled.fine_mode, phase);
+    const bool active = bit(sampled.active, phase);
+    const bool start = bit(sampled.start, phase);
+    const bool busy = bit(sampled.busy, phase);
+    const bool done = bit(sampled.done, phase);
+    const bool in_pulse = start || (busy && !done);
+
+    // Fine-mode invariant, every cycle
+    if (fine && active) {
+      fine_trim.score(std::abs(change) <= 1 && (change == 0 || !in_pulse),
+                      where(phase) + text("fine-mode trim %lld -> %lld (start %lld busy %lld done %lld)",
+                                          prev.trim[phase], out.trim[phase], start, busy, done));
+    }
+    if (change == 0) {
+      if (restore_expect_[phase] == out.trim[phase] && !bit(out.busy, phase)) restore_expect_[phase] = -1;
+      continue;
+    }
+
+    const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
+    if (calibrating) {
+      sar_trim.score(!active || (!fine && !busy && !start),
+                     where(phase) + text("SAR write %lld -> %lld with active %lld fine %lld busy %lld",
+                                         prev.trim[phase], out.trim[phase], active, fine, busy));
+      continue;
+    }
+    if (restore_expect_[phase] >= 0) {
+      deltas.score(out.trim[phase] == restore_expect_[phase],
+                   where(phase) + text("trim %lld after an abort, the model expects %lld", out.trim[phase],
+                                       restore_expect_[phase]));
+      restore_expect_[phase] = -1;
+      continue;
+    }
+
+    // A tracking delta: one LSB, queued, in its slot
+    const bool slot = (done && !start) || (!active && !busy && !start);
+    const bool queued = queued_[phase] != 0 && ((queued_[phase] > 0) == (change > 0));
+    deltas.score(std::abs(change) == 1 && queued && slot,
+                 where(phase) + text("trim %lld -> %lld with %lld queued, done %lld start %lld", prev.trim[phase],
+                                     out.trim[phase], queued_[phase], done, start) +
+                     text(" active %lld busy %lld", active, busy));
+    queued_[phase] -= change;
+  }
+
+  // The replica moves only while tracking or calibrating
+  const int replica_change = out.trim[kReplica] - prev.trim[kReplica];
+  if (replica_change != 0 && !bit(prev.busy, kReplica) && !bit(out.busy, kReplica) &&
+      !bit(out.result_valid, kReplica)) {
+    replica_moves_.push_back({bench.cycle(), replica_change});
+    steps_.push_back({bench.cycle(), replica_change, out.trim[kReplica]});
+    if (tracking_ && !frozen_) queue_deltas(bench, replica_change);
+    tracking_check.score(tracking_ && !frozen_ && std::abs(replica_change) == 1,
+                         where(kReplica) + text("replica trim %lld -> %lld outside tracking", prev.trim[kReplica],
+                                                out.trim[kReplica]));
+  }
+}
+
+void Model::finish(CalBench& bench) {
+  for (int phase = 0; phase < kPhases; ++phase) {
+    if (!lines_[phase].passed || bit(bench.out().busy, phase)) continue;
+    deltas.score(queued_[phase] == 0 &&
+                     bench.out().trim[phase] == lines_[phase].last_good + lines_[phase].deltas_since_pass,
+                 where(phase) + text("trim %lld, last pass %lld plus deltas %lld, %lld still queued",
+                                     bench.out().trim[phase], lines_[phase].last_good,
+                                     lines_[phase].deltas_since_pass, queued_[phase]));
+  }
+}
+
+}  // namespace mrt::tb
