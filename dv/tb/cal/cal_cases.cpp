@@ -42,6 +42,28 @@ void power_on(Context& ctx) {
   ctx.bench.run_cycles(8);
 }
 
+// Startup ends once every enabled line and the replica has finished its first attempt
+void check_startup_end(Context& ctx, uint64_t from) {
+  CalBench& bench = ctx.bench;
+  uint64_t last_first = 0;
+  bool every = true;
+  for (int line = 0; line < kLines; ++line) {
+    if (line < kPhases && !(bench.in.phase_en >> line & 1u)) continue;
+    uint64_t first = 0;
+    for (const Result& result : ctx.model.results_of(line)) {
+      if (result.cycle > from && !result.aborted) {
+        first = result.cycle;
+        break;
+      }
+    }
+    every = every && first != 0;
+    last_first = std::max(last_first, first);
+  }
+  ctx.expect.score(every && bench.cycle() >= last_first && bench.cycle() <= last_first + 8,
+                   format("startup done at cycle %lld, last first attempt ended at %lld", (long long)bench.cycle(),
+                          (long long)last_first));
+}
+
 // Enable the rail and wait for the startup calibration to end
 uint64_t start_rail(Context& ctx) {
   CalBench& bench = ctx.bench;
@@ -50,6 +72,7 @@ uint64_t start_rail(Context& ctx) {
   progress(ctx, "rail enabled, startup calibration");
   wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
   progress(ctx, "startup calibration ended");
+  check_startup_end(ctx, from);
   return from;
 }
 
@@ -191,8 +214,12 @@ void fault_at_enable(Context& ctx, int line, int cause) {
   const uint64_t from = bench.cycle();
   expect_give_up(ctx, line, cause, from, kGiveUpBudget);
   wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+  check_startup_end(ctx, from);
   expect_pass(ctx, kAllLines & ~(1u << line), "other lines");
   bench.run_cycles(64);
+  ctx.expect.score((bench.out().failed >> line & 1u) && !(bench.out().passed >> line & 1u) &&
+                       (bench.out().passed | (1u << line)) == kAllLines,
+                   format("CAL_RESULT passed 0x%llx failed 0x%llx", bench.out().passed, bench.out().failed));
   const TableEntry& entry = bench.out().table[line];
   ctx.expect.score(entry.gave_up && !entry.passed && entry.retries == 3 && entry.cause == cause,
                    format("CAL_TABLE[%lld] after give-up: gave_up %lld retries %lld cause %lld", line, entry.gave_up,

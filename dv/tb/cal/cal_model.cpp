@@ -13,6 +13,9 @@ namespace {
 
 constexpr int kHealthCycles = 256;
 constexpr int kHealthSettle = 48;
+
+// Health check, wait for a window, six trials and three verify windows, with room to spare
+constexpr long long kAttemptLimitCycles = 12LL * kFrameCycles;
 constexpr int kResultSlack = 72;
 constexpr int kStallSlackBefore = 4;
 constexpr int kStallSlackAfter = 24;
@@ -235,6 +238,10 @@ void Model::observe(CalBench& bench) {
         retry_due_[line] = 0;
       }
       if (line == kReplica) tracking_ = false;
+    }
+    if (record.busy && now == record.start_cycle + kAttemptLimitCycles) {
+      attempt.miss(where(line) + text("attempt from %lld still running after %lld cycles",
+                                      (long long)record.start_cycle, kAttemptLimitCycles));
     }
     if (retry_due_[line] != 0 && now > retry_due_[line]) {
       retries.miss(where(line) + "retry answered but no attempt started");
