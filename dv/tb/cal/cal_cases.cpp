@@ -244,24 +244,40 @@ int64_t next_tracking_window(Context& ctx) {
   return ctx.model.window_index(static_cast<int64_t>(ctx.bench.cycle())) + 1;
 }
 
-// Run a ramp and score the replica's steps both ways
-void ramp_case(Context& ctx, double tc_scale) {
+// Ramp the temperature up and back with one phase coarse-only and one recalibrating
+void ramp_case(Context& ctx) {
   CalBench& bench = ctx.bench;
-  (void)tc_scale;
+  const int coarse = 2;
+  const int recal = 6;
+  bench.ring(coarse).faults.stuck = true;
   power_on(ctx);
   start_rail(ctx);
   regulate(ctx);
   const uint64_t now = bench.now_ps();
-  bench.temp.hold(25.0);
   bench.temp.points = {{now, 25.0}, {now + 700 * kPsPerUs, 95.0}, {now + 1400 * kPsPerUs, 25.0}};
-  progress(ctx, "temperature 25 C to 95 C and back over 1.4 ms");
-  bench.run_cycles(1500 * kCyclesPerUs);
+  progress(ctx, "temperature 25 C to 95 C and back over 1.4 ms, phase 2 coarse-only");
+  bench.run_cycles(150 * kCyclesPerUs);
+
+  // Recalibrate one phase while the replica steps
+  const size_t before = ctx.model.results_of(recal).size();
+  const size_t steps_before = ctx.model.steps().size();
+  bench.shed(recal);
+  progress(ctx, "phase 6 taken out and recalibrated during the ramp");
+  wait_for(ctx, [&] { return ctx.model.results_of(recal).size() > before; }, 200 * kCyclesPerUs,
+           "end of the recalibration");
+  ctx.expect.score(ctx.model.steps().size() > steps_before, "no replica step during the recalibration");
+  bench.run_cycles(150 * kCyclesPerUs);
+  bench.add(recal);
+  progress(ctx, "phase 6 added back");
+
+  bench.run_cycles(1200 * kCyclesPerUs);
   int up = 0;
   int down = 0;
   for (const ReplicaStep& step : ctx.model.steps()) (step.direction > 0 ? up : down)++;
   progress(ctx, format("replica stepped up %lld times and down %lld times", up, down));
   ctx.expect.score(up >= 3 && down >= 3, format("replica steps up %lld, down %lld, both expected at least 3", up, down));
-  expect_pass(ctx, kAllLines, "phases and replica still calibrated");
+  expect_pass(ctx, kAllLines & ~(1u << coarse), "phases and replica still calibrated");
+  ctx.expect.score(!(bench.in.fine_mode >> coarse & 1u), "phase 2 left coarse-only mode");
 }
 
 std::vector<Case> build_cases() {
@@ -367,7 +383,7 @@ std::vector<Case> build_cases() {
                   }});
 
   // Replica tracking
-  list.push_back({"replica_ramp", 800000, 0.35, [](Context& ctx) { ramp_case(ctx, 1.0); }});
+  list.push_back({"replica_ramp", 1000000, 0.35, [](Context& ctx) { ramp_case(ctx); }});
   list.push_back({"replica_glitch", 400000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     power_on(ctx);
