@@ -100,7 +100,6 @@ void expect_pass(Context& ctx, uint32_t lines, const std::string& what) {
 
 // Every result of a line carries this cause until the give-up, inside the budget
 void expect_give_up(Context& ctx, int line, int cause, uint64_t from_cycle, uint64_t budget) {
-  CalBench& bench = ctx.bench;
   wait_for(ctx, [&] { return ctx.model.gave_up_cycle(line) > from_cycle; }, budget * 2,
            format("give-up of line %lld", line));
   int failures = 0;
@@ -115,7 +114,6 @@ void expect_give_up(Context& ctx, int line, int cause, uint64_t from_cycle, uint
                    format("line %lld: give-up %lld cycles after the fault, limit %lld", line, (long long)took,
                           (long long)budget));
   progress(ctx, format("line %lld gave up after %lld attempts, %lld ns", line, failures, (long long)(took * 5 / 2)));
-  (void)bench;
 }
 
 // Effective process of a line set to a value

@@ -152,7 +152,6 @@ void Model::learn_gap(uint64_t cycle, int line) {
 }
 
 void Model::reset_seen(CalBench& bench) {
-  (void)bench;
   reset_cycle_ = bench.cycle();
   phase_known_ = false;
   tracking_ = false;
