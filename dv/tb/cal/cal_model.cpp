@@ -54,7 +54,8 @@ Model::Model(const CalBench& bench) : bench_(bench) {
 }
 
 std::vector<Check*> Model::checks() {
-  return {&attempt, &sar, &table, &retries, &gaps, &fine_trim, &sar_trim, &tracking_check, &deltas, &reset_check};
+  return {&attempt,  &sar,    &table,          &retries, &gaps,       &fine_trim,
+          &sar_trim, &deltas, &tracking_check, &ready_check, &reset_check};
 }
 
 std::vector<Result> Model::results_of(int line) const {
@@ -182,6 +183,10 @@ void Model::observe(CalBench& bench) {
     bool idle = out.ring_en == 0;
     for (int line = 0; line < kLines; ++line) idle = idle && out.trim[line] == 32;
     reset_check.score(idle, where(0) + "ring enabled or trim off 32 in reset");
+    ready_history_.fill(0);
+    idle_history_.fill(0);
+    empty_history_.fill(0);
+    awaiting_answer_.fill(false);
     for (int line = 0; line < kLines; ++line) {
       if (lines_[line].trims.back().second != out.trim[line]) lines_[line].trims.push_back({now, out.trim[line]});
       if (lines_[line].ring_en.back().second != bit(out.ring_en, line)) {
@@ -207,6 +212,7 @@ void Model::observe(CalBench& bench) {
   // Follow the fault manager's answers
   for (int line = 0; line < kLines; ++line) {
     if (bit(sampled.retry, line)) retry_due_[line] = now + 2;
+    if (bit(sampled.give_up, line) && line < kPhases) awaiting_answer_[line] = false;
     if (bit(sampled.give_up, line)) {
       give_up_at_[line] = now;
       gave_up_cycle_[line] = now;
@@ -232,6 +238,7 @@ void Model::observe(CalBench& bench) {
     if (!bit(prev.busy, line) && bit(out.busy, line)) {
       record.busy = true;
       record.start_cycle = now;
+      if (line < kPhases) awaiting_answer_[line] = false;
       if (retry_due_[line] != 0) {
         retries.score(now <= retry_due_[line], where(line) + "retry started late");
         retry_due_[line] = 0;
@@ -272,6 +279,7 @@ void Model::observe(CalBench& bench) {
   }
 
   check_trims(bench);
+  check_ready(bench);
 
   // Judge the replica's tracking windows
   if (tracking_ && phase_known_ && static_cast<int64_t>(now) >= window_start(track_next_window_ + 1) + 16) {
@@ -336,6 +344,7 @@ void Model::on_result(CalBench& bench, int line) {
                                    entry.passed, entry.cause));
     record.fails_before = record.fails_before >= 3 ? 0 : record.fails_before + 1;
     record.passed = false;
+    if (line < kPhases) awaiting_answer_[line] = true;
     if (line < kPhases) queued_[line] = 0;
     if (line == kReplica) tracking_ = false;
   }
@@ -683,6 +692,33 @@ void Model::check_trims(CalBench& bench) {
     tracking_check.score(tracking_ && !frozen_ && std::abs(replica_change) == 1,
                          where(kReplica) + text("replica trim %lld -> %lld outside tracking", prev.trim[kReplica],
                                                 out.trim[kReplica]));
+  }
+}
+
+void Model::check_ready(CalBench& bench) {
+  const Outputs& out = bench.out();
+  const Outputs& prev = bench.prev_out();
+  const Inputs& sampled = bench.sampled();
+  for (int phase = 0; phase < kPhases; ++phase) {
+    const bool calibrating = bit(out.busy, phase) || bit(prev.busy, phase);
+    empty_history_[phase] = (empty_history_[phase] << 1) | (queued_[phase] == 0 ? 1u : 0u);
+    const bool ready_now = !bit(out.ring_en, phase) && !bit(sampled.eop_level, phase) && queued_[phase] == 0;
+
+    // A delta reaches the design's queue a cycle or two after the replica steps
+    const bool ready_lagged =
+        !bit(out.ring_en, phase) && !bit(sampled.eop_level, phase) && (empty_history_[phase] & 0x7u) != 0;
+    ready_history_[phase] = (ready_history_[phase] << 1) | (ready_lagged ? 1u : 0u);
+    idle_history_[phase] = (idle_history_[phase] << 1) | (ready_now && !calibrating ? 1u : 0u);
+    const bool seen = bit(out.ready, phase);
+    const std::string detail = where(phase) + text("ready %lld, ring %lld eop %lld queued %lld calibrating %lld", seen,
+                                                   bit(out.ring_en, phase), bit(sampled.eop_level, phase),
+                                                   queued_[phase], calibrating);
+
+    // Never ready without the condition, allowing two cycles to register it
+    if (seen) ready_check.score((ready_history_[phase] & 0x7u) != 0, detail);
+
+    // Ready once an idle line has met the condition for 32 cycles, unless a retry is awaited
+    if (!seen && idle_history_[phase] == 0xFFFFFFFFu && !awaiting_answer_[phase]) ready_check.miss(detail);
   }
 }
 

@@ -94,6 +94,7 @@ class Model {
   Check sar_trim{"SAR writes only out of rotation or coarse-only"};
   Check tracking_check{"replica tracking"};
   Check deltas{"deltas handed to phases"};
+  Check ready_check{"line ready"};
   Check reset_check{"outputs in reset"};
 
  private:
@@ -117,6 +118,10 @@ class Model {
   std::array<uint64_t, kLines> gave_up_cycle_{};
   std::array<int, kPhases> queued_{};
   std::array<int64_t, kPhases> restore_expect_{};
+  std::array<uint32_t, kPhases> ready_history_{};
+  std::array<uint32_t, kPhases> idle_history_{};
+  std::array<uint32_t, kPhases> empty_history_{};
+  std::array<bool, kPhases> awaiting_answer_{};
   std::array<uint64_t, kLines> retry_due_{};
   std::array<uint64_t, kLines> give_up_at_{};
   std::array<uint64_t, kLines> abort_check_at_{};
@@ -144,6 +149,7 @@ class Model {
   void judge_tracking_window(CalBench& bench, int64_t index);
   void on_result(CalBench& bench, int line);
   void check_trims(CalBench& bench);
+  void check_ready(CalBench& bench);
   void queue_deltas(CalBench& bench, int direction);
   std::string where(int line) const;
 };
