@@ -377,7 +377,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RW
      - MASK (7:0)
      - 0xFF
-     - timing
+     - timing, can change while the rail runs
    * - 0x06C
      - INS_OFFSET_LO
      - RW
@@ -535,7 +535,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RO
      - ACTIVE (7:0), FINE (15:8), READY (23:16), CALIBRATING (31:24)
      - 0
-     -
+     - ACTIVE is IN or DRAIN
    * - 0x1C0 + 4n
      - TEL_PHASE[n]
      - RO
@@ -736,12 +736,15 @@ sequencing masks it.
 Phase sequencer
 ---------------
 
-A phase is *enabled* when its PHASE_EN bit is set. While the rail is running,
-an enabled phase is *active* unless it has been shed. A phase is *pickable*
-in cycle n when:
+Each phase has a take-out state that decides whether it gets starts and
+whether its power stage is enabled. A phase in IN or DRAIN is *in rotation*
+and is shown as active (``PHASE_STATE.ACTIVE``). A phase is *wanted* in cycle
+t when its live PHASE_EN bit is set and shedding has not marked it (see Add
+and shed). A phase is *pickable* in cycle n when:
 
-* it was active and not over its current limit in cycle n-1, and the stages
-  were enabled in cycle n-1;
+* its take-out state is IN and it is wanted in cycle n;
+* the rail was running and the phase was not over its current limit in cycle
+  n-1;
 * it has no pulse in progress and was not picked in cycle n-1;
 * a pulse started at edge n+2 would start no earlier than
   max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
@@ -760,27 +763,166 @@ In normal operation the next phase is always pickable, so the rotation is
 strict. A phase that is over its current limit is skipped and the request
 passes to the next pickable phase, so no trigger is lost.
 
-``ps_en_o[p]`` is registered at edge t+1 high when the stages are enabled and
-phase p is active in cycle t. A PHASE_EN change applies at the timing group's safe point. A phase
-disabled there loses its stage enable at once, even with a pulse in progress,
-so you should change PHASE_EN only with the rail off.
+``ps_en_o[p]`` is registered at edge t+1 high when the rail is running in
+cycle t and the phase's take-out state from edge t+1 is IN or DRAIN. While the rail is not
+running (OFF, CALIBRATE, FAULT_OFF, HICCUP_WAIT, LATCHED, or SOFTSTART with the
+stages still disabled) every ``ps_en_o`` is low.
+
+Take-out states
+~~~~~~~~~~~~~~~
+
+You can change PHASE_EN at any time. The live copy changes when the timing
+group is applied (see Shadow registers and commit). A cleared bit takes its
+phase out of rotation and a set bit brings it back, through the same states
+that shedding uses. A phase that is taken out gets no start after the take-out, keeps its
+stage enabled until the pulse-done of a pulse still in progress, and is then
+recalibrated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - State
+     - ``ps_en_o`` while the rail runs
+     - Meaning
+   * - IN (0)
+     - high
+     - In rotation and pickable
+   * - DRAIN (1)
+     - high
+     - Taken out with a pulse in progress, not pickable, waiting for its
+       pulse-done
+   * - OUT (2)
+     - low
+     - Out of rotation
+   * - RECAL (3)
+     - low
+     - Out of rotation, its recalibration requested and not yet ended
+
+Every phase is in IN after reset. The state changes at edge t+1 by the first
+row below, in this order, whose condition holds in cycle t. *Busy* is the
+on-time generator's busy flag of the phase and *start* its start strobe, both
+in cycle t. *Fine mode* is the fault manager's flag, and *ready* and
+*calibrating* are the calibration engine's flags for the phase's line, all in
+cycle t. A state with no matching row is kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 10 20
+
+   * - From
+     - Condition in cycle t
+     - To
+     - Strobes
+   * - IN
+     - not wanted, rail not running
+     - OUT
+     -
+   * - IN
+     - not wanted, busy or start
+     - DRAIN
+     -
+   * - IN
+     - not wanted
+     - RECAL
+     - ``shed``, ``recal``
+   * - DRAIN
+     - wanted
+     - IN
+     -
+   * - DRAIN
+     - rail not running
+     - OUT
+     -
+   * - DRAIN
+     - pulse-done strobe of the phase
+     - RECAL
+     - ``shed``, ``recal``
+   * - RECAL, OUT
+     - wanted, and not in fine mode or the line ready
+     - IN
+     -
+   * - RECAL
+     - calibrating low, and high in an earlier cycle of this stay in RECAL
+     - OUT
+     -
+
+Strobes are registered at edge t+1 and last one cycle. ``shed`` and
+``recal`` always strobe together, so a phase is recalibrated only when it
+leaves rotation from DRAIN at its pulse-done or from IN with no pulse in
+progress. A phase taken out while the rail is not running goes to OUT with no
+strobe and is not recalibrated.
+
+A return starts in the first cycle in which a phase in RECAL or OUT is wanted,
+whether or not the rail is running, and ``add`` strobes at the following edge.
+A phase in fine mode whose line is not ready stays in RECAL or OUT and is
+*returning* from edge t+1 whenever it is wanted in cycle t without entering IN.
+While it is returning, no further ``add`` is given. It enters IN at the edge
+after the first cycle in which it is wanted and its line is ready (or it has
+left fine mode), and a return given up because the phase is no longer wanted
+ends with no strobe, so a later return strobes ``add`` again. A returning
+phase in RECAL can still move to OUT by the last row.
+
+The calibration engine starts an attempt on ``recal``, so calibrating can rise
+a few cycles after the phase enters RECAL, and RECAL is left only once it has
+risen and fallen. A phase whose line never starts an attempt stays in RECAL,
+which differs from OUT only in what is shown, and returns from it in the same
+way.
+
+As an example, with a 300 kHz pulse started at edge S, a PHASE_EN clear that
+reaches the live copy ten cycles later and a set twenty cycles after that, the
+phase is in DRAIN for those twenty cycles, is back in IN at the edge after the
+live bit is set, and keeps its stage enable throughout. Its next start comes in
+its normal turn, and no ``shed``, ``recal`` or ``add`` strobe is given. Had the
+set come after the pulse-done, the phase would have been in RECAL from the edge
+after the pulse-done, with its stage disabled at that edge, and would return
+as in the table.
+
+Requests that meet on one phase are resolved as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - PHASE_EN bit cleared and an add by shedding
+     - An add never picks a phase whose bit is clear, so that phase stays out
+       and keeps its mark, and the add goes to the next marked phase.
+   * - PHASE_EN bit set and the phase marked by shedding
+     - The phase is not wanted and stays out until shedding adds it.
+   * - Take-out and a pick of the same phase
+     - The phase is not picked. A start strobe already registered, at edge t
+       or earlier, is drained.
+   * - Set bit or add, and the pulse-done of a draining phase
+     - The phase returns to IN with no strobe and no recalibration.
+   * - Return and the end of recalibration
+     - A return that can enter IN does so. Otherwise the phase moves to OUT
+       and keeps returning.
+
+A PHASE_EN bit cannot be cleared and set in one cycle, because each commit
+changes the live copy once. Shedding decides one add or shed at a time and
+never while boost is high, so a shed and an add never meet.
 
 Add and shed
 ~~~~~~~~~~~~
 
-Shedding runs when SHED_DWELL.EN is 1 and ``ENABLE_SHEDDING`` is set. With n
-active phases and the filtered total current I (signed, 0.1 A), one phase is
-shed when I < SHED_THRESHOLD x (n - 1) has held for DWELL_US microsecond
-ticks, n is above MIN_PHASES and boost is low, and one phase is added when
-I > ADD_THRESHOLD x n. One add or shed runs at a time. Clearing SHED_DWELL.EN,
-or the rail stopping, adds every shed phase back. The highest
-active index is shed first and phases come back in the reverse order. Under
-boost every shed phase is added at once. A phase chosen for shedding is not
-picked again. It stops being active after its last pulse-done, its stage is
-disabled, and it is recalibrated. That last pulse is complete and keeps its
-verdict, because only a pulse whose stages are disabled before its pulse-done
-counts as cut. An
-added phase becomes active only when its line reports ready.
+Shedding runs when SHED_DWELL.EN is 1 and ``ENABLE_SHEDDING`` is set. It takes
+phases out and back by setting and clearing a shed mark per phase, which acts
+through the take-out states. With n phases in rotation and the filtered total
+current I (signed, 0.1 A), one phase is shed when I < SHED_THRESHOLD x (n - 1)
+has held for DWELL_US microsecond ticks, n is above MIN_PHASES and boost is
+low, and one phase is added when I > ADD_THRESHOLD x n. A shed marks the
+highest-index phase in IN, and an add clears the mark of the lowest-index
+marked phase whose PHASE_EN bit is set. The mark changes at the edge after the
+decision. A decision is taken only in a cycle in which every phase has
+settled, that is, it is in IN and wanted, or it is in RECAL or OUT, not wanted
+and not returning, so one add or shed runs at a time. Boost, a cleared
+SHED_DWELL.EN or the rail not running clears every mark at the next edge, so
+every shed phase whose PHASE_EN bit is set returns.
+
+Without ``ENABLE_SHEDDING`` no phase is ever marked, and a phase is wanted
+exactly when its PHASE_EN bit is set. PHASE_EN takes phases out and back
+through the same states as in the full build.
 
 On-time generator
 -----------------
@@ -940,19 +1082,124 @@ detection:
        or at 0 or 63
 
 A failed attempt is answered by the fault manager with retry or give-up
-within 8 cycles. A retry starts a new attempt at once. After three retries
-(four failed attempts in a row) the line gives up, and its retry count
-starts again from 0 for a later attempt: a phase line stays in
+within 8 cycles. A retry starts a new attempt at once, and a stopped or
+runaway ring therefore uses up its retries within a few microseconds. After
+three retries (four failed attempts in a row) the line gives up, and its
+retry count starts again from 0 for a later attempt: a phase line stays in
 coarse-only mode until it next passes, and the replica freezes tracking.
+While a failed attempt waits for its answer the line takes no new start, so
+the retry count is never reset behind the fault manager.
+
+Drift during an attempt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The bracket check has no margin for a line that drifts while it calibrates.
+Its one-count allowance only covers the count's own resolution, because a
+window reads the floor or the ceiling of the true count. Let the true count
+of a code move by d counts between the SAR window that measured it and its
+verify window. Code k then fails the bracket when its true count lies less
+than d above TARGET - 1 on a warming line, and code k+1 when its true count
+lies less than d below TARGET + 1 on a cooling line. A clean line is
+therefore certain to pass its first attempt only when its count does not move
+between those windows. For a drifting line the chance of a bracket failure is
+about d divided by the count step of one trim code (about 31 counts at 1.5 %
+per code), and a retry, which measures afresh, usually passes.
+
+The SAR window that measured k lies one to six windows (10.4 us to 62.4 us)
+before the first verify window of k, and the one that measured k+1 up to
+eight windows (83.2 us) before the verify window of k+1. A ring whose
+period changes by r % per ms thus moves by up to d = 0.0205 x r x t counts,
+with t the span in us. At 4 % per ms (a 0.1 %/C line warming 40 C per ms)
+d reaches 5.1 counts over six windows, so roughly one clean line in six can
+fail its first attempt. The drift test (``top_drift_25_105``, seed 1) shows
+one such failure, on line 7 at about 103 us, and its retry passes. To keep this chance below one in a hundred for every
+line, the drift must stay below about 0.24 % per ms (d under 0.31 counts over
+62.4 us).
+
+Attempt starts
+~~~~~~~~~~~~~~
+
+An attempt starts on a line for any of the reasons below. A start that finds
+the line calibrating, or waiting for the answer to a failed attempt, has no
+effect, and the attempt in progress continues with its retry count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - When
+   * - Startup
+     - The rail is in CALIBRATE and the line (an enabled phase, or the
+       replica) has not yet been started since the rail left OFF.
+   * - Software
+     - CAL_CTRL is written with START set (see Software calibration).
+   * - Take-out
+     - The sequencer's recalibration strobe for the phase, once the phase is
+       out of rotation with no pulse in progress and no start. An add strobe
+       before that cancels the request.
+   * - Recovery
+     - The fault manager's recovery strobe at a bad-pulse fallback (see
+       Recovery of a degraded phase).
+   * - Retry
+     - The fault manager's answer to a failed attempt.
+
+A phase is *in rotation* while it is active or its take-out state is in
+rotation or draining. A line that gave up is calibrated again when its phase
+is next taken out.
 
 Timing mode
 ~~~~~~~~~~~
 
-Every phase starts in coarse-only mode. A phase enters fine mode when an
-attempt on its line passes, and its ring is off. It returns to coarse-only
-mode at its first failed attempt, at give-up, and at its second bad pulse in
-a row. Only a passing attempt restores fine mode. The mode is latched at each
-start, so a change never affects a pulse in progress.
+Every phase starts in coarse-only mode. After an attempt on its line passes,
+the phase enters fine mode at the first edge that follows a cycle in which
+its line is ready and the phase is not busy. A phase out of rotation
+therefore changes at once, and a switching phase at the pulse-done after the
+pass. It returns to coarse-only mode at its first failed attempt, at give-up,
+and at its second bad pulse in a row. Only a passing attempt restores fine
+mode. The mode is latched at each start, so a change never affects a pulse in
+progress, and a phase in coarse-only mode never raises ``dl_launch_o``.
+
+Recovery of a degraded phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bad-pulse fallback (see Bad pulses) puts the phase in coarse-only mode and
+starts an attempt on its line in the next cycle. The phase keeps switching
+in coarse-only mode while its ring runs, because a coarse-only phase never
+launches its line. Trial codes are written only between its pulses. The
+attempt reports its own cause, so a line that has stopped fails its health
+check as a stopped ring (cause 1) and one that runs away as a runaway ring
+(cause 2), and the usual retries follow. A pass returns the phase to fine
+mode at a pulse-done, as given under Timing mode. After the third failed
+retry the phase stays in coarse-only mode until the rail is restarted, you
+calibrate the line through CAL_CTRL, or the phase is taken out and
+recalibrated.
+
+A line that stops for good while its phase runs in fine mode therefore
+leaves these entries in the cause log, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Cause
+     - Action
+     - Repeats
+   * - phase
+     - 7 (end-of-pulse missing), or 8 when the line is stuck high
+     - logged
+     - 1
+   * - phase
+     - 7, or 8
+     - coarse-only
+     - 2
+   * - line
+     - 1 (ring stopped)
+     - retry
+     - 1, 2 and 3, one entry each
+   * - line
+     - 1 (ring stopped)
+     - coarse-only
+     - 4
 
 Replica tracking
 ~~~~~~~~~~~~~~~~
@@ -963,38 +1210,67 @@ GLITCH_TOL, a measurement glitch is raised against the replica and nothing is
 queued. If they agree and both are more than TRACK_THRESHOLD from the target
 on the same side, the replica code steps by one towards the target (a count
 above the target raises the code) and the same one-LSB delta is queued for
-every phase that is calibrated and in fine mode, shed or not. The first
-window after a step has no partner at its code. A drift past DRIFT_BOUND, or
-a code on a rail, raises replica drift.
+every phase whose last attempt passed and that is in fine mode, in rotation
+or not, whether it was shed or its PHASE_EN bit cleared. The first window
+after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
+on a rail, raises replica drift.
 
 Trim hand-off
 ~~~~~~~~~~~~~
 
-Queued deltas are applied one LSB at a time per phase, only in the cycle after
-that phase's pulse-done strobe, or in any cycle while the phase is not active.
-SAR trial codes and results are written to a phase line only while the phase
-is not active, or in coarse-only mode with no pulse in progress. For every
-phase in fine mode the trim therefore changes by at most one LSB at a time
-and never between a start and its pulse-done. A phase's line is *ready* when
-its ring is off, its synchronized end of pulse is low and it has no queued
-delta. Readiness gates only the return of a shed phase to rotation. An active
-phase is picked whatever its line does, because a coarse-only phase never
-launches its line and a fine-mode phase applies its deltas after its own
-pulses.
+A queued delta is applied one LSB at a time, and only while the phase has no
+pulse in progress and no start in that cycle:
 
-A shed phase is recalibrated once its last pulse is done. If it is added back
-first, the attempt is aborted without a cause or a retry and the ring is
-stopped. If no attempt has failed since its last pass, the phase returns in
-fine mode with its last good trim plus the deltas queued since that pass.
-Otherwise it returns in coarse-only mode.
+* in the cycle after the phase's pulse-done strobe;
+* in any cycle while the phase is out of rotation;
+* in any cycle after the phase entered rotation and before its first start
+  there.
+
+A phase that is calibrating applies no delta. Its queue is kept, emptied when
+the attempt passes or fails, and applied after an abort. SAR trial codes and
+results are written to a phase line only while the phase has no pulse in
+progress and no start, and is out of rotation or in coarse-only mode. For a
+phase in rotation in fine mode the trim therefore changes by at most one LSB
+at a time from its first start, never between a start and its pulse-done,
+and never by an attempt.
+
+A phase's line is *ready* when its ring is off, its synchronized end of
+pulse is low, it has no queued delta and no trim write is waiting. Readiness
+gates only the return to rotation of a phase in fine mode. A phase in
+coarse-only mode is picked whatever its line does, because it never
+launches its line, and a fine-mode phase in rotation applies its deltas after
+its own pulses.
+
+Take-out and return
+~~~~~~~~~~~~~~~~~~~
+
+A phase taken out of rotation, by a shed or a cleared PHASE_EN bit, is
+recalibrated once its last pulse is done (see Attempt starts). If it is added
+back while the attempt runs, the outcome depends on its mode at the add
+strobe:
+
+* In fine mode (its last attempt passed and none has failed since), the
+  attempt is aborted without a cause or a retry and the ring is stopped. The
+  phase returns with its last good trim plus every delta queued since that
+  pass, applied before its first start.
+* In coarse-only mode, the phase returns at once and its attempt continues in
+  the background with its retry count. A pass then returns it to fine mode.
+
+An attempt whose result is reported in the cycle of the add strobe is not
+aborted, and its result stands.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
 Writing CAL_CTRL with START set starts an attempt on each line in PHASES.
-With the rail in OFF every masked line is calibrated. With the rail on,
-masked phases that are active are skipped and shown in CAL_STATUS.SKIPPED,
-and the rest are calibrated. A line already calibrating is left alone.
+With the rail in OFF every masked line is calibrated. With the rail on, a
+masked phase that is in rotation and in fine mode is skipped and shown in
+CAL_STATUS.SKIPPED. Every other masked line is calibrated: a phase in
+coarse-only mode calibrates in the background while it switches, like a
+retry, and returns to fine mode if the attempt passes. A line already
+calibrating is left alone. SKIPPED shows the phases skipped by the last
+START write.
+
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
 or given up. STATUS.CAL_DONE shows instead that the startup calibration of the
@@ -1064,7 +1340,9 @@ Bad pulses
 The first bad pulse of a phase is logged with cause 7 (missing) or 8 (early),
 action logged and repeat count 1. A second bad pulse in a row puts the phase
 in coarse-only mode and is logged with action coarse-only and repeat count 2.
-A good pulse ends the run.
+A good pulse ends the run. The fallback also starts an attempt on the phase's
+line, whose causes are logged as line entries (see Recovery of a degraded
+phase).
 
 Protection
 ~~~~~~~~~~
@@ -1127,8 +1405,13 @@ Requests that meet
      - Every cause is logged, in the order given under Cause log.
    * - A queued delta and a pulse start on one phase
      - The start wins and the delta waits for the next pulse-done.
-   * - CAL_CTRL.START on a line already calibrating
-     - The line's attempt continues.
+   * - CAL_CTRL.START, a recovery or a take-out recalibration on a line
+       already calibrating or waiting for the answer to a failed attempt
+     - The line's attempt, or its retry, continues with its retry count.
+   * - An add strobe and the result of the phase's attempt
+     - The result stands and the attempt is not aborted.
+   * - An add strobe and a waiting take-out recalibration
+     - The recalibration is cancelled.
    * - VID_TARGET write during a slew
      - The slew continues from the current code to the new target.
    * - TEL_PEAK_CLR and a new sample
