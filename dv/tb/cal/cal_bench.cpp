@@ -138,7 +138,6 @@ CalBench::CalBench(VerilatedContext* context, uint64_t seed, const sim::DelayLin
     rings_[index] = std::make_unique<Ring>(lines_[index].get(), seed * 131 + static_cast<uint64_t>(index));
   }
   answer_at_.fill(-1);
-  fine_at_.fill(-1);
   apply_inputs();
   top_->clk_i = 0;
   top_->eval();
@@ -278,9 +277,71 @@ void CalBench::cal_ctrl(uint32_t mask) {
   strobe_cal_mask = mask;
 }
 
-void CalBench::shed(int phase) { next_shed_ |= 1u << phase; }
-void CalBench::add(int phase) { next_add_ |= 1u << phase; }
-void CalBench::recover(int phase) { next_recover_ |= 1u << phase; }
+void CalBench::fallback(int phase) {
+  in.fine_mode &= ~(1u << phase);
+  fine_pending_[phase] = false;
+  next_recover_ |= 1u << phase;
+}
+
+// Move the take-out state by the first row whose condition held last cycle
+void CalBench::plan_takeout(int phase) {
+  const uint32_t bit = 1u << phase;
+  PhasePlay& play = play_[phase];
+  const Inputs& last = sampled_;
+  const bool running = (last.rail_state == kRailSoftstart || last.rail_state == kRailRegulate) && last.stages_enable;
+  const bool wanted = (last.phase_en & bit) && !play.marked;
+  const bool busy = (last.busy | last.start) & bit;
+  const bool done = last.done & bit;
+  const bool fine = last.fine_mode & bit;
+  const bool ready = prev_out_.ready & bit;
+  const bool calibrating = prev_out_.calibrating & bit;
+  if (play.takeout == kTakeoutRecal && calibrating) play.calibrated_in_recal = true;
+
+  switch (play.takeout) {
+    case kTakeoutIn:
+      if (wanted) break;
+      if (!running) {
+        play.takeout = kTakeoutOut;
+      } else if (busy) {
+        play.takeout = kTakeoutDrain;
+      } else {
+        play.takeout = kTakeoutRecal;
+        play.calibrated_in_recal = false;
+        in.shed |= bit;
+        in.recal |= bit;
+      }
+      break;
+    case kTakeoutDrain:
+      if (wanted) {
+        play.takeout = kTakeoutIn;
+      } else if (!running) {
+        play.takeout = kTakeoutOut;
+      } else if (done) {
+        play.takeout = kTakeoutRecal;
+        play.calibrated_in_recal = false;
+        in.shed |= bit;
+        in.recal |= bit;
+      }
+      break;
+    default:
+      if (wanted && (!fine || ready)) {
+        if (!play.returning) in.add |= bit;
+        play.returning = false;
+        play.takeout = kTakeoutIn;
+      } else if (play.takeout == kTakeoutRecal && !calibrating && play.calibrated_in_recal) {
+        play.takeout = kTakeoutOut;
+      }
+      if (play.takeout != kTakeoutIn) {
+        if (wanted && !play.returning) {
+          in.add |= bit;
+          play.returning = true;
+        } else if (!wanted) {
+          play.returning = false;
+        }
+      }
+      break;
+  }
+}
 
 void CalBench::plan_cycle() {
   const uint64_t now = cycle_;
@@ -311,12 +372,12 @@ void CalBench::plan_cycle() {
         answer_at_[line] = answer_faults ? static_cast<int64_t>(now) + answer(random_) - 1 : -1;
         if (line < kPhases) {
           in.fine_mode &= ~bit;
-          fine_at_[line] = -1;
+          fine_pending_[line] = false;
         }
         if (line == kReplica && answer_give_up_[line]) in.track_freeze = true;
       } else {
         fails_in_row_[line] = 0;
-        if (line < kPhases) fine_at_[line] = static_cast<int64_t>(now) + 2;
+        if (line < kPhases) fine_pending_[line] = true;
         if (line == kReplica) in.track_freeze = false;
       }
     }
@@ -327,9 +388,9 @@ void CalBench::plan_cycle() {
   }
   for (int phase = 0; phase < kPhases; ++phase) {
     const uint32_t bit = 1u << phase;
-    if (fine_at_[phase] >= 0 && static_cast<uint64_t>(fine_at_[phase]) <= now && !(out_.ring_en & bit)) {
+    if (fine_pending_[phase] && (prev_out_.ready & bit) && !((sampled_.busy | sampled_.start) & bit)) {
       in.fine_mode |= bit;
-      fine_at_[phase] = -1;
+      fine_pending_[phase] = false;
     }
   }
 
@@ -338,10 +399,11 @@ void CalBench::plan_cycle() {
   std::uniform_int_distribution<int> off(off_min_cycles, off_max_cycles);
   in.busy = 0;
   in.eop_level = 0;
+  in.active = 0;
   for (int phase = 0; phase < kPhases; ++phase) {
     const uint32_t bit = 1u << phase;
     PhasePlay& play = play_[phase];
-    const bool enabled = (in.phase_en & bit) != 0;
+    plan_takeout(phase);
 
     // Finish a pulse
     if (play.busy && now == play.done_cycle) {
@@ -349,51 +411,17 @@ void CalBench::plan_cycle() {
       play.busy = false;
       ++play.pulses;
       play.next_start_cycle = now + static_cast<uint64_t>(off(random_));
-      if (play.draining) {
-        play.draining = false;
-        play.takeout = kTakeoutRecal;
-        in.recal |= bit;
-      }
     }
 
-    // Take out and return
-    if (next_shed_ & bit) {
-      in.shed |= bit;
-      play.in_rotation = false;
-      if (play.busy) {
-        play.draining = true;
-        play.takeout = kTakeoutDrain;
-      } else {
-        play.takeout = kTakeoutRecal;
-        play.recal_pending = true;
-      }
-    } else if (play.recal_pending) {
-      in.recal |= bit;
-      play.recal_pending = false;
-    }
-    if (next_add_ & bit) {
-      in.add |= bit;
-      play.draining = false;
-      play.recal_pending = false;
-      play.takeout = kTakeoutIn;
-      play.in_rotation = !(in.fine_mode & bit);
-      play.pending_add = (in.fine_mode & bit) != 0;
-    }
-    if (play.pending_add && (out_.ready & bit)) {
-      play.pending_add = false;
-      play.in_rotation = true;
-    }
+    // Active in IN and DRAIN
+    const bool in_rotation = play.takeout == kTakeoutIn || play.takeout == kTakeoutDrain;
+    if (in_rotation) in.active |= bit;
+    in.takeout[phase] = play.takeout;
 
-    // Active while in rotation or finishing the last pulse
-    const bool active = enabled && running && (play.in_rotation || play.draining);
-    if (active) {
-      in.active |= bit;
-    } else {
-      in.active &= ~bit;
-    }
-
-    // Start a pulse
-    if (active && play.in_rotation && !play.busy && now >= play.next_start_cycle && !pulses_stopped_) {
+    // Start a pulse when pickable
+    const bool wanted = (in.phase_en & bit) && !play.marked;
+    if (play.takeout == kTakeoutIn && wanted && running && !play.busy && now >= play.next_start_cycle &&
+        !pulses_stopped_ && !(sampled_.start & bit)) {
       in.start |= bit;
       play.busy = true;
       play.start_cycle = now + 1;
@@ -409,10 +437,7 @@ void CalBench::plan_cycle() {
                now <= play.done_cycle + 1) {
       in.eop_level |= bit;
     }
-    in.takeout[phase] = play.takeout;
   }
-  next_shed_ = 0;
-  next_add_ = 0;
 }
 
 void CalBench::step() {
@@ -446,7 +471,7 @@ void CalBench::assert_reset() {
   in = fresh;
   fails_in_row_.fill(0);
   answer_at_.fill(-1);
-  fine_at_.fill(-1);
+  fine_pending_.fill(false);
   for (auto& play : play_) play = PhasePlay{};
   apply_inputs();
   context_->time(now_ps_);

@@ -155,17 +155,16 @@ struct TempRamp {
   double at(uint64_t now_ps) const;
 };
 
-// One pulse of a phase as the on-time generator plays it
+// Take-out state and pulses of one phase as the sequencer and on-time generator play them
 struct PhasePlay {
-  bool in_rotation = true;
-  bool draining = false;
+  int takeout = kTakeoutIn;
+  bool marked = false;
+  bool returning = false;
+  bool calibrated_in_recal = false;
   bool busy = false;
   uint64_t start_cycle = 0;
   uint64_t done_cycle = 0;
   uint64_t next_start_cycle = 0;
-  int takeout = kTakeoutIn;
-  bool recal_pending = false;
-  bool pending_add = false;
   uint64_t pulses = 0;
 };
 
@@ -217,9 +216,9 @@ class CalBench {
   // Neighbour actions a case can take
   void rail(int state);
   void cal_ctrl(uint32_t mask);
-  void shed(int phase);
-  void add(int phase);
-  void recover(int phase);
+  void shed(int phase) { play_[phase].marked = true; }
+  void add(int phase) { play_[phase].marked = false; }
+  void fallback(int phase);
   void stop_pulses(bool stop) { pulses_stopped_ = stop; }
 
   // Strobes for the next cycle only
@@ -250,18 +249,17 @@ class CalBench {
   std::array<int, kLines> fails_in_row_{};
   std::array<int64_t, kLines> answer_at_{};
   std::array<bool, kLines> answer_give_up_{};
-  std::array<int64_t, kPhases> fine_at_{};
+  std::array<bool, kPhases> fine_pending_{};
   std::array<uint32_t, 4> ring_sync_{};
 
   // Pending one-cycle strobes
-  uint32_t next_shed_ = 0;
-  uint32_t next_add_ = 0;
   uint32_t next_recover_ = 0;
 
   void apply_inputs();
   void read_outputs();
   void posedge();
   void plan_cycle();
+  void plan_takeout(int phase);
   void advance_to(uint64_t time_ps);
   bool running_rail() const;
 };

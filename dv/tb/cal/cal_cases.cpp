@@ -535,7 +535,7 @@ std::vector<Case> build_cases() {
                     ctx.expect.score(bench.out().busy == (1u << coarse),
                                      format("CAL_STATUS.BUSY 0x%llx, expected the coarse-only phase", bench.out().busy));
                     wait_for(ctx, [&] { return bench.out().busy == 0; }, kStartupBudget, "end of the attempt");
-                    bench.run_cycles(16);
+                    bench.run_cycles(400);
                     expect_pass(ctx, 1u << coarse, "coarse-only phase");
                     ctx.expect.score(ctx.model.results_of(0).size() == before, "a skipped phase ran");
                     ctx.expect.score(bench.in.fine_mode >> coarse & 1u, "phase 5 not back in fine mode");
@@ -559,26 +559,42 @@ std::vector<Case> build_cases() {
                     expect_pass(ctx, 0x003, "rings at and below 400 MHz");
                   }});
 
-  // Recovery start on a coarse-only phase
-  list.push_back({"recover_coarse", 800000, 0.35, [](Context& ctx) {
+  // Recovery attempt after a bad-pulse fallback, on a line that stopped for a moment
+  list.push_back({"recover_transient", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 4;
-                    bench.ring(phase).faults.stuck = true;
-                    bench.ring(phase).faults.stuck_until_ps = 60 * kPsPerUs;
                     power_on(ctx);
                     start_rail(ctx);
                     regulate(ctx);
-                    bench.run_cycles(10 * kCyclesPerUs);
-                    ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 4 in fine mode after giving up");
-                    bench.recover(phase);
-                    progress(ctx, "fault manager starts a recovery attempt on phase 4");
-                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 8, "recovery attempt");
+                    bench.run_cycles(4000);
+                    ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 4 not in fine mode before the fallback");
+                    bench.fallback(phase);
+                    progress(ctx, "fallback of phase 4 to coarse-only with a recovery start");
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 4, "recovery attempt");
+                    const uint64_t pulses = bench.play(phase).pulses;
                     wait_for(ctx, [&] { return !(bench.out().busy >> phase & 1u); }, 200 * kCyclesPerUs,
                              "end of the recovery attempt");
-                    bench.run_cycles(64);
+                    bench.run_cycles(400);
                     expect_pass(ctx, 1u << phase, "recovered phase");
                     ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 4 not back in fine mode");
-                    ctx.expect.score(bench.play(phase).pulses > 100, "phase 4 stopped switching during its attempt");
+                    ctx.expect.score(bench.play(phase).pulses > pulses + 100,
+                                     "phase 4 stopped switching during its attempt");
+                  }});
+  list.push_back({"recover_stopped", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 1;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(4000);
+                    bench.ring(phase).faults.stuck = true;
+                    bench.ring(phase).faults.stuck_at_ps = bench.now_ps();
+                    bench.fallback(phase);
+                    progress(ctx, "line 1 stopped, fallback of phase 1 with a recovery start");
+                    expect_give_up(ctx, phase, kCauseStopped, bench.cycle(), kGiveUpBudget);
+                    bench.run_cycles(2000);
+                    ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 1 in fine mode after giving up");
+                    ctx.expect.score(!(bench.out().busy >> phase & 1u), "phase 1 still calibrating after giving up");
                   }});
 
   // Recalibration of a phase taken out, then its return

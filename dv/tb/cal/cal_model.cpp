@@ -69,8 +69,10 @@ std::vector<Result> Model::results_of(int line) const {
 int64_t Model::attempt_first_window(int line) const {
   const LineRecord& record = lines_[line];
   if (!record.busy || !phase_known_) return kNoWindow;
+  const uint64_t enable = first_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, UINT64_MAX);
+  if (enable == 0) return kNoWindow;
   for (const auto& change : record.trims) {
-    if (change.first > record.start_cycle + 2) {
+    if (change.first > enable) {
       return window_index(static_cast<int64_t>(change.first) + kGapCycles) - 1;
     }
   }
@@ -92,10 +94,19 @@ int Model::trim_at(int line, uint64_t cycle) const {
 }
 
 uint64_t Model::first_enable(int line, uint64_t from, uint64_t to) const {
+  bool level = false;
   for (const auto& change : lines_[line].ring_en) {
-    if (change.second && change.first >= from && change.first <= to) return change.first;
+    if (change.first > to) break;
+    if (change.first < from) {
+      level = change.second;
+      continue;
+    }
+    if (change.second) return change.first;
+    level = false;
   }
-  return 0;
+
+  // A ring still running from tracking counts as enabled at the start
+  return level ? from : 0;
 }
 
 int64_t Model::window_index(int64_t cycle) const {
@@ -168,6 +179,10 @@ void Model::reset_seen(CalBench& bench) {
   }
   queued_.fill(0);
   restore_expect_.fill(-1);
+  restore_pending_.fill(false);
+  placed_.fill(false);
+  entered_.fill(false);
+  was_in_rotation_.fill(false);
   retry_due_.fill(0);
   give_up_at_.fill(0);
 }
@@ -201,8 +216,9 @@ void Model::observe(CalBench& bench) {
     LineRecord& record = lines_[line];
     if (record.trims.back().second != out.trim[line]) {
       record.trims.push_back({now, out.trim[line]});
-      if (bit(prev.busy, line) && bit(out.busy, line) && !bit(out.result_valid, line) &&
-          now > record.start_cycle + 2) {
+      const uint64_t enable = first_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, now);
+      if (bit(prev.busy, line) && bit(out.busy, line) && !bit(out.result_valid, line) && enable != 0 &&
+          now > enable) {
         learn_gap(now, line);
       }
     }
@@ -268,6 +284,7 @@ void Model::observe(CalBench& bench) {
       lines_[line].busy = false;
       if (line < kPhases && lines_[line].passed) {
         restore_expect_[line] = lines_[line].last_good + lines_[line].deltas_since_pass;
+        restore_pending_[line] = true;
       }
       abort_check_at_[line] = now + 2;
     }
@@ -625,8 +642,7 @@ void Model::judge_tracking_window(CalBench& bench, int64_t index) {
 void Model::queue_deltas(CalBench& bench, int direction) {
   const Inputs& sampled = bench.sampled();
   for (int phase = 0; phase < kPhases; ++phase) {
-    const bool calibrating = bit(bench.out().busy, phase) || bit(bench.prev_out().busy, phase);
-    if (lines_[phase].passed && bit(sampled.fine_mode, phase) && !calibrating) {
+    if (lines_[phase].passed && bit(sampled.fine_mode, phase)) {
       queued_[phase] += direction;
       lines_[phase].deltas_since_pass += direction;
     }
@@ -640,45 +656,65 @@ void Model::check_trims(CalBench& bench) {
   for (int phase = 0; phase < kPhases; ++phase) {
     const int change = out.trim[phase] - prev.trim[phase];
     const bool fine = bit(sampled.fine_mode, phase);
-    const bool active = bit(sampled.active, phase);
     const bool start = bit(sampled.start, phase);
     const bool busy = bit(sampled.busy, phase);
     const bool done = bit(sampled.done, phase);
     const bool in_pulse = start || (busy && !done);
+    const int takeout = sampled.takeout[phase];
+    const bool in_rotation = bit(sampled.active, phase) || takeout == kTakeoutIn || takeout == kTakeoutDrain;
 
-    // Fine-mode invariant, every cycle
-    if (fine && active) {
+    // Follow the phase into rotation and to its first start there
+    if (!in_rotation) {
+      placed_[phase] = false;
+      entered_[phase] = false;
+    } else if (!was_in_rotation_[phase]) {
+      entered_[phase] = true;
+    }
+    was_in_rotation_[phase] = in_rotation;
+
+    // Fine-mode invariant from the first start in rotation, every cycle
+    if (fine && in_rotation && placed_[phase]) {
       fine_trim.score(std::abs(change) <= 1 && (change == 0 || !in_pulse),
                       where(phase) + text("fine-mode trim %lld -> %lld (start %lld busy %lld done %lld)",
                                           prev.trim[phase], out.trim[phase], start, busy, done));
     }
-    if (change == 0) {
-      if (restore_expect_[phase] == out.trim[phase] && !bit(out.busy, phase)) restore_expect_[phase] = -1;
+    if (start) {
+      if (restore_expect_[phase] >= 0) {
+        deltas.score(prev.trim[phase] == restore_expect_[phase],
+                     where(phase) + text("first start after an abort at trim %lld, the model expects %lld",
+                                         prev.trim[phase], restore_expect_[phase]));
+        restore_expect_[phase] = -1;
+        restore_pending_[phase] = false;
+      }
+      placed_[phase] = in_rotation;
+      entered_[phase] = false;
+    }
+    if (change == 0) continue;
+
+    // Restore after an abort: one write, the rest as queued deltas
+    if (restore_pending_[phase]) {
+      restore_pending_[phase] = false;
+      queued_[phase] = restore_expect_[phase] - out.trim[phase];
+      deltas.score(!in_pulse, where(phase) + "trim restored during a pulse after an abort");
       continue;
     }
 
     const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
     if (calibrating) {
-      sar_trim.score(!active || (!fine && !busy && !start),
-                     where(phase) + text("SAR write %lld -> %lld with active %lld fine %lld busy %lld",
-                                         prev.trim[phase], out.trim[phase], active, fine, busy));
-      continue;
-    }
-    if (restore_expect_[phase] >= 0) {
-      deltas.score(out.trim[phase] == restore_expect_[phase],
-                   where(phase) + text("trim %lld after an abort, the model expects %lld", out.trim[phase],
-                                       restore_expect_[phase]));
-      restore_expect_[phase] = -1;
+      sar_trim.score(!busy && !start && (!in_rotation || !fine),
+                     where(phase) + text("SAR write %lld -> %lld with rotation %lld fine %lld busy %lld",
+                                         prev.trim[phase], out.trim[phase], in_rotation, fine, busy) +
+                         text(" start %lld", start));
       continue;
     }
 
     // A tracking delta: one LSB, queued, in its slot
-    const bool slot = (done && !start) || (!active && !busy && !start);
+    const bool slot = !busy && !start && (done || !in_rotation || entered_[phase]);
     const bool queued = queued_[phase] != 0 && ((queued_[phase] > 0) == (change > 0));
     deltas.score(std::abs(change) == 1 && queued && slot,
                  where(phase) + text("trim %lld -> %lld with %lld queued, done %lld start %lld", prev.trim[phase],
                                      out.trim[phase], queued_[phase], done, start) +
-                     text(" active %lld busy %lld", active, busy));
+                     text(" rotation %lld busy %lld", in_rotation, busy));
     queued_[phase] -= change;
   }
 

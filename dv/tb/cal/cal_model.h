@@ -118,6 +118,10 @@ class Model {
   std::array<uint64_t, kLines> gave_up_cycle_{};
   std::array<int, kPhases> queued_{};
   std::array<int64_t, kPhases> restore_expect_{};
+  std::array<bool, kPhases> restore_pending_{};
+  std::array<bool, kPhases> placed_{};
+  std::array<bool, kPhases> entered_{};
+  std::array<bool, kPhases> was_in_rotation_{};
   std::array<uint32_t, kPhases> ready_history_{};
   std::array<uint32_t, kPhases> idle_history_{};
   std::array<uint32_t, kPhases> empty_history_{};
