@@ -351,9 +351,12 @@ std::vector<Case> build_cases() {
                     power_on(ctx);
                     bench.rail(kRailCalibrate);
                     bool placed = glitch_verify(ctx, 1, 1, 10);
+                    placed = placed && ctx.model.attempt_first_window(0) != kNoWindow &&
+                             ctx.model.attempt_first_window(7) != kNoWindow;
+                    ctx.expect.score(placed, "verify windows of lines 0, 1 and 7 not placed");
+                    if (!placed) return;
                     glitch_window(ctx, 0, ctx.model.attempt_first_window(0) + 6, 3);
                     glitch_window(ctx, 7, ctx.model.attempt_first_window(7) + 7, 3);
-                    ctx.expect.score(placed, "verify window of line 1 not placed");
                     progress(ctx, "line 1: 10 extra edges on k again; lines 0 and 7: 3 on k and on k again");
                     wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
                     wait_for(ctx, [&] { return last_result(ctx, 1).cause == 0; }, 200000, "pass of line 1 on retry");
@@ -363,6 +366,14 @@ std::vector<Case> build_cases() {
                                             (long long)results.size(), results.empty() ? -1 : results[0].cause));
                     ctx.expect.score(ctx.model.results_of(0).size() == 1 && ctx.model.results_of(7).size() == 1,
                                      "lines 0 and 7 needed a retry for a difference within GLITCH_TOL");
+                    // Edges that would land next to a ring edge are left out, and the model counts the rest
+                    ctx.expect.score(bench.ring(1).glitches_applied().size() >= 7 &&
+                                         bench.ring(0).glitches_applied().size() >= 2 &&
+                                         bench.ring(7).glitches_applied().size() >= 2,
+                                     format("glitch edges applied: %lld on line 1, %lld on line 0, %lld on line 7",
+                                            (long long)bench.ring(1).glitches_applied().size(),
+                                            (long long)bench.ring(0).glitches_applied().size(),
+                                            (long long)bench.ring(7).glitches_applied().size()));
                     expect_pass(ctx, kAllLines, "every line");
                   }});
   list.push_back({"verify_glitch_persistent", 800000, 0.35, [](Context& ctx) {
