@@ -204,12 +204,20 @@ void boundary_case(Context& ctx, int rounds) {
 }
 
 // A line faulted from the start gives up inside the budget while the rest pass
-void fault_at_enable(Context& ctx, int line, int cause) {
+void fault_at_enable(Context& ctx, int line, int cause, bool command_in_wait = false) {
   CalBench& bench = ctx.bench;
   power_on(ctx);
   bench.rail(kRailCalibrate);
   wait_for(ctx, [&] { return (bench.out().ring_en >> line) & 1u; }, 64, "ring enable");
   const uint64_t from = bench.cycle();
+
+  // A CAL_CTRL start while the first failure waits for its answer changes nothing
+  if (command_in_wait) {
+    bench.answer_min_cycles = 6;
+    wait_for(ctx, [&] { return !ctx.model.results_of(line).empty(); }, 2000, "first failed attempt");
+    bench.cal_ctrl(1u << line);
+    progress(ctx, format("CAL_CTRL start on line %lld while its failure waits for an answer", line));
+  }
   expect_give_up(ctx, line, cause, from, kGiveUpBudget);
   wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
   check_startup_end(ctx, from);
@@ -295,7 +303,7 @@ std::vector<Case> build_cases() {
   list.push_back({"stuck_high", 200000, 0.35, [](Context& ctx) {
                     ctx.bench.ring(6).faults.stuck = true;
                     ctx.bench.ring(6).faults.stuck_high = true;
-                    fault_at_enable(ctx, 6, kCauseStopped);
+                    fault_at_enable(ctx, 6, kCauseStopped, true);
                   }});
   list.push_back({"runaway", 200000, 0.35, [](Context& ctx) {
                     ctx.bench.ring(2).faults.fast = true;
