@@ -13,6 +13,7 @@ namespace {
 
 constexpr int kHealthCycles = 256;
 constexpr int kHealthSettle = 48;
+constexpr uint64_t kStartSlack = 16;
 
 // Health check, wait for a window, six trials and three verify windows, with room to spare
 constexpr long long kAttemptLimitCycles = 12LL * kFrameCycles;
@@ -47,6 +48,7 @@ Model::Model(const CalBench& bench) : bench_(bench) {
   retry_due_.fill(0);
   give_up_at_.fill(0);
   abort_check_at_.fill(0);
+  last_reason_.fill(0);
   for (int line = 0; line < kLines; ++line) {
     lines_[line].trims.push_back({0, 32});
     lines_[line].ring_en.push_back({0, false});
@@ -54,8 +56,8 @@ Model::Model(const CalBench& bench) : bench_(bench) {
 }
 
 std::vector<Check*> Model::checks() {
-  return {&attempt,  &sar,    &table,          &retries, &gaps,       &fine_trim,
-          &sar_trim, &deltas, &tracking_check, &ready_check, &reset_check};
+  return {&attempt,  &starts,   &sar,    &table,          &retries,     &gaps,
+          &fine_trim, &sar_trim, &deltas, &tracking_check, &ready_check, &reset_check};
 }
 
 std::vector<Result> Model::results_of(int line) const {
@@ -169,6 +171,8 @@ void Model::reset_seen(CalBench& bench) {
   tracking_ = false;
   frozen_ = false;
   has_partner_ = false;
+  started_since_off_ = 0;
+  last_reason_.fill(0);
   for (auto& record : lines_) {
     record.busy = false;
     record.fails_before = 0;
@@ -248,10 +252,24 @@ void Model::observe(CalBench& bench) {
     }
   }
 
+  // Note every reason to start an attempt
+  if (sampled.rail_state == kRailOff) started_since_off_ = 0;
+  for (int line = 0; line < kLines; ++line) {
+    const bool phase_line = line < kPhases;
+    const bool reason = (sampled.cal_start && bit(sampled.cal_mask, line)) || bit(sampled.retry, line) ||
+                        (phase_line && (bit(sampled.recal, line) || bit(sampled.recover, line)));
+    if (reason) last_reason_[line] = now;
+  }
+
   // Attempt starts
   for (int line = 0; line < kLines; ++line) {
     LineRecord& record = lines_[line];
     if (!bit(prev.busy, line) && bit(out.busy, line)) {
+      const bool wanted_at_startup = line == kReplica || bit(sampled.phase_en, line);
+      const bool startup = sampled.rail_state == kRailCalibrate && wanted_at_startup && !bit(started_since_off_, line);
+      const bool reason = startup || (last_reason_[line] != 0 && now <= last_reason_[line] + kStartSlack);
+      starts.score(reason, where(line) + "attempt started with no startup, command, take-out, recovery or retry");
+      started_since_off_ |= 1u << line;
       record.busy = true;
       record.start_cycle = now;
       if (line < kPhases) awaiting_answer_[line] = false;

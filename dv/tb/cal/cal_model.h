@@ -86,6 +86,7 @@ class Model {
   std::vector<Check*> checks();
 
   Check attempt{"attempt results against the model"};
+  Check starts{"attempt starts have a reason"};
   Check sar{"SAR trials against the window counts"};
   Check table{"CAL_TABLE and CAL_COUNT"};
   Check retries{"retry and give-up"};
@@ -129,6 +130,8 @@ class Model {
   std::array<uint64_t, kLines> retry_due_{};
   std::array<uint64_t, kLines> give_up_at_{};
   std::array<uint64_t, kLines> abort_check_at_{};
+  std::array<uint64_t, kLines> last_reason_{};
+  uint32_t started_since_off_ = 0;
 
   bool phase_known_ = false;
   int64_t gap_lo_ = 0;
