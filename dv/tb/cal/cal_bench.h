@@ -192,7 +192,7 @@ class CalBench {
   const sim::DelayLine& line(int index) const { return *lines_[index]; }
   void set_nonmono(int line, int code, double factor) { lines_[line]->set_nonmono(code, factor); }
 
-  // Scale a line so that code sits at count target + offset
+  // Scale a line so that one code reads a given count
   void place_code(int line, int code, double count);
 
   // Run

@@ -12,7 +12,13 @@ namespace mrt::tb {
 namespace {
 
 constexpr int kHealthCycles = 256;
+
+// The specification leaves open how long after the ring enable the health
+// check starts, so the model accepts up to 48 cycles for the ring domain to
+// leave reset and its count to reach the core.
 constexpr int kHealthSettle = 48;
+
+// An attempt may start a few cycles after the strobe that asked for it
 constexpr uint64_t kStartSlack = 16;
 
 // Health check, wait for a window, six trials and three verify windows, with room to spare
