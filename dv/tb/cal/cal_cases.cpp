@@ -734,6 +734,66 @@ std::vector<Case> build_cases() {
                     bench.run_cycles(4000);
                   }});
 
+  // Random take-outs, returns, fallbacks, commands and short line stops under a ramp
+  list.push_back({"random_events", 1200000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    std::mt19937_64 random(ctx.seed * 1009 + 17);
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    const uint64_t now = bench.now_ps();
+                    bench.temp.points = {{now, 25.0}, {now + 1200 * kPsPerUs, 85.0}};
+                    progress(ctx, "random events for 1.2 ms, temperature 25 C to 85 C");
+                    std::uniform_int_distribution<int> gap(8 * kCyclesPerUs, 40 * kCyclesPerUs);
+                    std::uniform_int_distribution<int> pick(0, kPhases - 1);
+                    std::uniform_int_distribution<int> kind(0, 5);
+                    int counts[6] = {0, 0, 0, 0, 0, 0};
+                    const uint64_t end = bench.cycle() + 1200 * kCyclesPerUs;
+                    while (bench.cycle() < end) {
+                      bench.run_cycles(static_cast<uint64_t>(gap(random)));
+                      const int phase = pick(random);
+                      const int what = kind(random);
+                      ++counts[what];
+                      switch (what) {
+                        case 0:
+                        case 1: {
+                          int out = 0;
+                          for (int other = 0; other < kPhases; ++other) out += bench.play(other).marked ? 1 : 0;
+                          if (out < 3) bench.shed(phase);
+                          break;
+                        }
+                        case 2:
+                          bench.add(phase);
+                          break;
+                        case 3:
+                          if (bench.in.fine_mode >> phase & 1u) bench.fallback(phase);
+                          break;
+                        case 4:
+                          bench.cal_ctrl(1u << phase | (random() & 1u ? 1u << kReplica : 0u));
+                          break;
+                        default: {
+                          // The model knows one stop per line, so stops on a line lie an attempt apart
+                          RingFaults& faults = bench.ring(phase).faults;
+                          if (faults.stuck && bench.now_ps() < faults.stuck_at_ps + 150 * kPsPerUs) break;
+                          faults.stuck = true;
+                          faults.stuck_at_ps = bench.now_ps() + 1000;
+                          faults.stuck_until_ps = bench.now_ps() + 400000;
+                          break;
+                        }
+                      }
+                    }
+                    progress(ctx, format("%lld take-outs, %lld returns, %lld fallbacks, %lld commands",
+                                         counts[0] + counts[1], counts[2], counts[3], counts[4]) +
+                                      format(", %lld line stops", counts[5]));
+
+                    // Bring every phase back and let the attempts end
+                    for (int phase = 0; phase < kPhases; ++phase) bench.add(phase);
+                    wait_for(ctx, [&] { return bench.out().busy == 0; }, 300 * kCyclesPerUs, "end of every attempt");
+                    bench.run_cycles(20 * kCyclesPerUs);
+                    ctx.expect.score(bench.in.active == 0xFFu, format("phases in rotation 0x%llx at the end",
+                                                                      bench.in.active));
+                  }});
+
   return list;
 }
 

@@ -80,7 +80,7 @@ int64_t Model::attempt_first_window(int line) const {
   const uint64_t enable = first_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, UINT64_MAX);
   if (enable == 0) return kNoWindow;
   for (const auto& change : record.trims) {
-    if (change.first > enable) {
+    if (change.first > enable + kHealthCycles) {
       return window_index(static_cast<int64_t>(change.first) + kGapCycles) - 1;
     }
   }
@@ -126,24 +126,33 @@ Span Model::cycles_span(const CalBench& bench, int line, int code, int64_t first
   const Ring& ring = bench.ring(line);
   const double t0 = static_cast<double>(first_cycle) * kPeriodPs;
   const double t1 = t0 + static_cast<double>(cycles) * kPeriodPs;
-  if (ring.faults.stuck && ring.faults.stuck_at_ps <= static_cast<uint64_t>(t1) &&
-      ring.faults.stuck_until_ps > static_cast<uint64_t>(t0)) {
-    return Span{0, 0};
-  }
 
-  // Integrate the edge rate over the span
+  // Integrate the edge rate over the span, leaving out a stop inside it
   auto rate = [&](double t) {
     const uint64_t at = static_cast<uint64_t>(t);
     return 1.0 / ring.period_ps(code, bench.temp.at(at), at);
   };
-  const double x = (t1 - t0) / 6.0 * (rate(t0) + 4.0 * rate((t0 + t1) / 2.0) + rate(t1));
+  auto edges = [&](double from, double to) {
+    if (to <= from) return 0.0;
+    return (to - from) / 6.0 * (rate(from) + 4.0 * rate((from + to) / 2.0) + rate(to));
+  };
+  double x = edges(t0, t1);
+  double restart = 0.0;
+  if (ring.faults.stuck) {
+    const double stop = std::max(t0, static_cast<double>(ring.faults.stuck_at_ps));
+    const double resume = std::min(t1, static_cast<double>(ring.faults.stuck_until_ps));
+    if (stop < resume) {
+      x = edges(t0, stop) + edges(resume, t1);
+      restart = 1.0;
+    }
+  }
   int glitches = 0;
   for (uint64_t at : ring.glitches_applied()) {
     if (static_cast<double>(at) >= t0 && static_cast<double>(at) < t1) ++glitches;
   }
   Span span;
-  span.lo = static_cast<int>(std::floor(x - kSpanMargin)) + glitches;
-  span.hi = static_cast<int>(std::floor(x + kSpanMargin)) + 1 + glitches;
+  span.lo = std::max(0, static_cast<int>(std::floor(x - kSpanMargin - restart)) + glitches);
+  span.hi = static_cast<int>(std::floor(x + kSpanMargin + restart)) + 1 + glitches;
   return span;
 }
 
@@ -228,7 +237,7 @@ void Model::observe(CalBench& bench) {
       record.trims.push_back({now, out.trim[line]});
       const uint64_t enable = first_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, now);
       if (bit(prev.busy, line) && bit(out.busy, line) && !bit(out.result_valid, line) && enable != 0 &&
-          now > enable) {
+          now > enable + kHealthCycles) {
         learn_gap(now, line);
       }
     }
@@ -434,7 +443,9 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
     const int64_t fast = std::max<int64_t>(enable, static_cast<int64_t>(ring.faults.fast_at_ps / kPeriodPs));
     add(kCauseRunaway, fast, fast + 40, -1, true);
   }
-  const Span health = cycles_span(bench, line, 32, enable + 4, kHealthCycles);
+  const Span early = cycles_span(bench, line, 32, enable + 4, kHealthCycles);
+  const Span late = cycles_span(bench, line, 32, enable + kHealthSettle, kHealthCycles);
+  const Span health{std::min(early.lo, late.lo), std::max(early.hi, late.hi)};
   const int health_min = cfg.min_count / 16;
   const int health_max = cfg.max_count / 16;
   if (health.hi > health_max) {
@@ -445,7 +456,7 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
   // SAR windows, placed by the first trial write
   uint64_t first_write = 0;
   for (const auto& change : lines_[line].trims) {
-    if (change.first > static_cast<uint64_t>(enable) && change.first < result.cycle) {
+    if (change.first > static_cast<uint64_t>(enable + kHealthCycles) && change.first < result.cycle) {
       first_write = change.first;
       break;
     }
