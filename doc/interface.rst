@@ -1099,7 +1099,7 @@ window reads the floor or the ceiling of the true count. Let the true count
 of a code move by d counts between the SAR window that measured it and its
 verify window. Code k then fails the bracket when its true count lies less
 than d above TARGET - 1 on a warming line, and code k+1 when its true count
-lies less than d below TARGET + 1 on a cooling line. A clean line is
+lies less than d below TARGET on a cooling line. A clean line is
 therefore certain to pass its first attempt only when its count does not move
 between those windows. For a drifting line the chance of a bracket failure is
 about d divided by the count step of one trim code (about 31 counts at 1.5 %
@@ -1112,9 +1112,10 @@ period changes by r % per ms thus moves by up to d = 0.0205 x r x t counts,
 with t the span in us. At 4 % per ms (a 0.1 %/C line warming 40 C per ms)
 d reaches 5.1 counts over six windows, so roughly one clean line in six can
 fail its first attempt. The drift test (``top_drift_25_105``, seed 1) shows
-one such failure, on line 7 at about 103 us, and its retry passes. To keep this chance below one in a hundred for every
-line, the drift must stay below about 0.24 % per ms (d under 0.31 counts over
-62.4 us).
+one such failure, on line 7 at about 103 us, and its retry passes. To keep
+this chance below one in a hundred for every line, warming or cooling, the
+drift must stay below about 0.18 % per ms (d under 0.31 counts over
+83.2 us).
 
 Attempt starts
 ~~~~~~~~~~~~~~
@@ -1143,9 +1144,8 @@ effect, and the attempt in progress continues with its retry count.
    * - Retry
      - The fault manager's answer to a failed attempt.
 
-A phase is *in rotation* while it is active or its take-out state is in
-rotation or draining. A line that gave up is calibrated again when its phase
-is next taken out.
+A phase is *in rotation* while it is active (see Phase sequencer). A line
+that gave up is calibrated again when its phase is next taken out.
 
 Timing mode
 ~~~~~~~~~~~
@@ -1246,8 +1246,8 @@ Take-out and return
 
 A phase taken out of rotation, by a shed or a cleared PHASE_EN bit, is
 recalibrated once its last pulse is done (see Attempt starts). If it is added
-back while the attempt runs, the outcome depends on its mode at the add
-strobe:
+back while the attempt runs and the rail is in SOFTSTART or REGULATE, the
+outcome depends on its mode at the add strobe:
 
 * In fine mode (its last attempt passed and none has failed since), the
   attempt is aborted without a cause or a retry and the ring is stopped. The
@@ -1257,15 +1257,20 @@ strobe:
   the background with its retry count. A pass then returns it to fine mode.
 
 An attempt whose result is reported in the cycle of the add strobe is not
-aborted, and its result stands.
+aborted, and its result stands. In any other rail state an add strobe aborts
+nothing, so a startup attempt and an attempt started with the rail off always
+finish.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
 Writing CAL_CTRL with START set starts an attempt on each line in PHASES.
-With the rail in OFF every masked line is calibrated. With the rail on, a
-masked phase that is in rotation and in fine mode is skipped and shown in
-CAL_STATUS.SKIPPED. Every other masked line is calibrated: a phase in
+With the rail in OFF every masked line is calibrated. In every other rail
+state a masked phase in fine mode is skipped and shown in CAL_STATUS.SKIPPED,
+unless it has been taken out (take-out state OUT or RECAL). A phase left in
+rotation while the rail is not running resumes switching, with no ready
+check, as soon as the rail runs again, so it is skipped too. Every other
+masked line is calibrated: a phase in
 coarse-only mode calibrates in the background while it switches, like a
 retry, and returns to fine mode if the attempt passes. A line already
 calibrating is left alone. SKIPPED shows the phases skipped by the last
@@ -1273,8 +1278,39 @@ START write.
 
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
-or given up. STATUS.CAL_DONE shows instead that the startup calibration of the
-rail has ended, which releases soft-start.
+or given up. BUSY is low in the few cycles between a failed attempt and its
+retry, so DONE can be high there too, and you should read CAL_TABLE to see
+whether a line has finished. STATUS.CAL_DONE shows instead that the startup
+calibration of the rail has ended, which releases soft-start.
+
+Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
+does a tracking failure of the replica. An aborted attempt writes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - CODE
+     - The final code of a pass. For a failure, the code where the attempt
+       stopped: 32 in the health check, the trial code in a SAR window, k for
+       SAR on a rail and in verify, and the tracked code for the replica.
+   * - CAUSE
+     - The cause of the last finished attempt, 0 for a pass.
+   * - RETRIES
+     - The retries started since the last start of another kind, 0 to 3. A
+       tracking failure of the replica also sets it to 0.
+   * - PASSED
+     - The last finished attempt passed.
+   * - GAVE_UP
+     - Set at a give-up and cleared at the next pass.
+   * - COUNT_K, COUNT_K1
+     - The verify counts of k and k+1 of the last finished attempt, 0 if it
+       ended before them. For the replica's tracking failure, the two windows
+       that were compared.
+
+CAL_RESULT.PASSED and CAL_RESULT.FAILED collect the PASSED and GAVE_UP bits
+of the nine lines.
 
 Current sense
 -------------

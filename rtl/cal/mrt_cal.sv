@@ -84,12 +84,14 @@ module mrt_cal
   // Control
   logic                                   ctrl_rail_off;
   logic                                   ctrl_rail_calibrate;
+  logic                                   ctrl_rail_on;
   logic       [ NumBuilt-1:0]             ctrl_required;
   logic       [ NumBuilt-1:0]             ctrl_launched_q;
   logic       [ NumBuilt-1:0]             ctrl_startup;
   logic       [ NumBuilt-1:0]             ctrl_command;
   logic       [NumPhases-1:0]             ctrl_skip;
   logic       [NumPhases-1:0]             ctrl_in_rotation;
+  logic       [NumPhases-1:0]             ctrl_kept;
   logic       [NumPhases-1:0]             ctrl_recal_pending_q;
   logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
@@ -274,10 +276,12 @@ module mrt_cal
   // A line counts as launched once its attempt is accepted or a result comes
   // back, so a line that was already calibrating when the rail left OFF is
   // not started twice and a line enabled late in CALIBRATE still starts.
-  assign ctrl_rail_off       = (fault_ctrl_i.rail_state == RAIL_OFF);
+  assign ctrl_rail_off = (fault_ctrl_i.rail_state == RAIL_OFF);
   assign ctrl_rail_calibrate = (fault_ctrl_i.rail_state == RAIL_CALIBRATE);
-  assign ctrl_required       = NumBuilt'({1'b1, timing_cfg_i.phase_en});
-  assign ctrl_startup        = {NumBuilt{ctrl_rail_calibrate}} & ctrl_required & ~ctrl_launched_q;
+  assign ctrl_rail_on        = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+      (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign ctrl_required = NumBuilt'({1'b1, timing_cfg_i.phase_en});
+  assign ctrl_startup = {NumBuilt{ctrl_rail_calibrate}} & ctrl_required & ~ctrl_launched_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,9 +293,20 @@ module mrt_cal
     end
   end
 
+  // Find the phases in rotation
+  // The take-out state stays IN while the rail is off, so only active counts.
+  assign ctrl_in_rotation = seq_out_i.active;
+
   // Start the lines of a command, skipping phases that run in fine mode
-  assign ctrl_skip    = {NumPhases{cmd_i.cal_start}} & cmd_i.cal_mask[NumPhases-1:0] &
-      ctrl_in_rotation & fault_ctrl_i.fine_mode;
+  // A phase left in rotation while the rail is not running becomes active,
+  // with no ready check, as soon as the rail runs again, so it is skipped too.
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_kept
+    assign ctrl_kept[phase] = ctrl_in_rotation[phase] ||
+        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
+  end
+
+  assign ctrl_skip    = {NumPhases{cmd_i.cal_start && !ctrl_rail_off}} &
+      cmd_i.cal_mask[NumPhases-1:0] & ctrl_kept & fault_ctrl_i.fine_mode;
   assign ctrl_command = {NumBuilt{cmd_i.cal_start}} & cmd_i.cal_mask[NumBuilt-1:0] &
       ~NumBuilt'(ctrl_skip);
 
@@ -301,12 +316,6 @@ module mrt_cal
     end else if (cmd_i.cal_start) begin
       skipped_q <= NumLines'(ctrl_skip);
     end
-  end
-
-  // Find the phases in rotation
-  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_rotation
-    assign ctrl_in_rotation[phase] = seq_out_i.active[phase] ||
-        (seq_out_i.takeout[phase] == TAKEOUT_IN) || (seq_out_i.takeout[phase] == TAKEOUT_DRAIN);
   end
 
   // Recalibrate a phase taken out of rotation once it is idle
@@ -342,13 +351,15 @@ module mrt_cal
   assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0];
 
   // Issue starts, retries and aborts
-  // Only a phase that returns in fine mode aborts its attempt. A coarse-only
-  // phase returns at once and its attempt runs on with its retry count.
+  // Only a phase that returns in fine mode to a running rail aborts its
+  // attempt. A coarse-only phase returns at once and its attempt runs on with
+  // its retry count. An attempt is never aborted in CALIBRATE, where the
+  // rail waits for its result.
   assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
       NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q;
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = fault_cal_i.retry[NumBuilt-1:0] & ~sar_busy & ~sar_start;
-  assign ctrl_abort = seq_out_i.add & sar_busy[NumPhases-1:0] &
+  assign ctrl_abort = {NumPhases{ctrl_rail_on}} & seq_out_i.add & sar_busy[NumPhases-1:0] &
       ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
   assign sar_abort = NumBuilt'(ctrl_abort);
 
