@@ -413,9 +413,11 @@ void CalBench::plan_cycle() {
       play.next_start_cycle = now + static_cast<uint64_t>(off(random_));
     }
 
-    // Active in IN and DRAIN
+    // Active in IN and DRAIN while the rail runs, as the stage enable
+    const bool ran = (sampled_.rail_state == kRailSoftstart || sampled_.rail_state == kRailRegulate) &&
+                     sampled_.stages_enable;
     const bool in_rotation = play.takeout == kTakeoutIn || play.takeout == kTakeoutDrain;
-    if (in_rotation) in.active |= bit;
+    if (in_rotation && ran) in.active |= bit;
     in.takeout[phase] = play.takeout;
 
     // Start a pulse when pickable

@@ -35,6 +35,7 @@ struct Outcome {
   int64_t from = 0;
   int64_t to = 0;
   int code = -1;
+  bool early = false;
 };
 
 std::string text(const char* format, long long a = 0, long long b = 0, long long c = 0, long long d = 0,
@@ -331,6 +332,19 @@ void Model::observe(CalBench& bench) {
   check_trims(bench);
   check_ready(bench);
 
+  // CAL_RESULT collects the table's PASSED and GAVE_UP bits
+  uint32_t passed = 0;
+  uint32_t gave_up = 0;
+  for (int line = 0; line < kLines; ++line) {
+    passed |= (out.table[line].passed ? 1u : 0u) << line;
+    gave_up |= (out.table[line].gave_up ? 1u : 0u) << line;
+  }
+  if (out.passed != prev.passed || out.failed != prev.failed || out.result_valid != 0) {
+    table.score(out.passed == passed && out.failed == gave_up,
+                where(0) + text("CAL_RESULT passed 0x%llx failed 0x%llx, table 0x%llx and 0x%llx", out.passed,
+                                out.failed, passed, gave_up));
+  }
+
   // Judge the replica's tracking windows
   if (tracking_ && phase_known_ && static_cast<int64_t>(now) >= window_start(track_next_window_ + 1) + 16) {
     judge_tracking_window(bench, track_next_window_);
@@ -356,6 +370,10 @@ void Model::on_result(CalBench& bench, int line) {
       attempt.miss(where(line) + "result outside an attempt");
       return;
     }
+    table.score(out.table[line].code == track_code_ && out.table[line].cause == result.cause &&
+                    out.table[line].retries == 0,
+                where(line) + text("tracking failure recorded as code %lld cause %lld retries %lld, tracked code %lld",
+                                   out.table[line].code, out.table[line].cause, out.table[line].retries, track_code_));
     judge_tracking_window(bench, track_next_window_);
     ++track_next_window_;
     tracking_ = false;
@@ -372,9 +390,9 @@ void Model::on_result(CalBench& bench, int line) {
   table.score(entry.retries == std::min(record.fails_before, 3),
               where(line) + text("CAL_TABLE.RETRIES %lld, the model %lld", entry.retries, record.fails_before));
   if (result.cause == kCauseNone) {
-    table.score(entry.passed && entry.cause == 0 && entry.code == out.trim[line],
-                where(line) + text("pass recorded as passed %lld cause %lld code %lld, trim %lld", entry.passed,
-                                   entry.cause, entry.code, out.trim[line]));
+    table.score(entry.passed && !entry.gave_up && entry.cause == 0 && entry.code == out.trim[line],
+                where(line) + text("pass recorded as passed %lld gave_up %lld cause %lld code %lld, trim %lld",
+                                   entry.passed, entry.gave_up, entry.cause, entry.code, out.trim[line]));
     record.fails_before = 0;
     record.passed = true;
     record.last_good = out.trim[line];
@@ -418,9 +436,9 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
             where(line) + text("ring enabled at trim %lld", trim_at(line, static_cast<uint64_t>(enable))));
 
   // Add an outcome, ending the list at a certain failure
-  auto add = [&](int cause, int64_t from, int64_t to, int code, bool certain) {
+  auto add = [&](int cause, int64_t from, int64_t to, int code, bool certain, bool early = false) {
     if (ended) return;
-    outcomes.push_back({cause, from, to, code});
+    outcomes.push_back({cause, from, to, code, early});
     if (certain) ended = true;
   };
 
@@ -441,7 +459,7 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
   if (ring.faults.fast && static_cast<int64_t>(ring.faults.fast_at_ps / kPeriodPs) <= r &&
       ring.faults.fast_period_ps < kStepOverTwoPs) {
     const int64_t fast = std::max<int64_t>(enable, static_cast<int64_t>(ring.faults.fast_at_ps / kPeriodPs));
-    add(kCauseRunaway, fast, fast + 40, -1, true);
+    add(kCauseRunaway, fast, fast + 40, 32, true, true);
   }
   const Span early = cycles_span(bench, line, 32, enable + 4, kHealthCycles);
   const Span late = cycles_span(bench, line, 32, enable + kHealthSettle, kHealthCycles);
@@ -449,9 +467,11 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
   const int health_min = cfg.min_count / 16;
   const int health_max = cfg.max_count / 16;
   if (health.hi > health_max) {
-    add(kCauseRunaway, health_end - 8, health_end + kHealthSettle + 32, -1, health.lo > health_max);
+    add(kCauseRunaway, health_end - 8, health_end + kHealthSettle + 32, 32, health.lo > health_max, true);
   }
-  if (health.lo < health_min) add(kCauseStopped, enable, health_end + kHealthSettle + 32, -1, health.hi < health_min);
+  if (health.lo < health_min) {
+    add(kCauseStopped, enable, health_end + kHealthSettle + 32, 32, health.hi < health_min, true);
+  }
 
   // SAR windows, placed by the first trial write
   uint64_t first_write = 0;
@@ -486,10 +506,12 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
                                                   trial));
       const Span span = window_span(bench, line, trial, index);
       if (span.hi > cfg.max_count) {
-        add(kCauseRunaway, window_end(index), window_end(index) + kResultSlack, -1, span.lo > cfg.max_count);
+        add(kCauseRunaway, window_end(index), window_end(index) + kResultSlack, trial, span.lo > cfg.max_count,
+            true);
       }
       if (span.lo < cfg.min_count) {
-        add(kCauseStopped, window_start(index), window_end(index) + kResultSlack, -1, span.hi < cfg.min_count);
+        add(kCauseStopped, window_start(index), window_end(index) + kResultSlack, trial, span.hi < cfg.min_count,
+            true);
       }
       if (ended) break;
       if (step < 5) {
@@ -507,7 +529,8 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
         if (span.can_miss(cfg.target)) k_choices.push_back(trial & ~1);
         for (int choice : k_choices) {
           if (choice == 0 || choice == 63) {
-            add(kCauseRail, window_end(index), window_end(index) + kResultSlack, -1, k_choices.size() == 1);
+            add(kCauseRail, window_end(index), window_end(index) + kResultSlack, choice, k_choices.size() == 1,
+                true);
           }
         }
       }
@@ -530,7 +553,9 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
       for (int a = first.lo; a <= first.hi; ++a) {
         for (int b = second.lo; b <= second.hi; ++b) {
           if (std::abs(a - b) > cfg.glitch_tol) {
-            if (seen.insert({kCauseGlitch, -1}).second) add(kCauseGlitch, window_end(verify + 1), from + kResultSlack, -1, false);
+            if (seen.insert({kCauseGlitch, -1}).second) {
+              add(kCauseGlitch, window_end(verify + 1), from + kResultSlack, k, false);
+            }
             continue;
           }
           for (int count_k : {a, b}) {
@@ -540,7 +565,7 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
               const bool bracket = count_k >= cfg.target - 1 && count_k1 <= cfg.target;
               const int code = dist_k <= dist_k1 ? k : k + 1;
               if (!bracket || std::min(dist_k, dist_k1) > cfg.bracket_limit) {
-                if (seen.insert({kCauseBracket, -1}).second) add(kCauseBracket, from, from + kResultSlack, -1, false);
+                if (seen.insert({kCauseBracket, -1}).second) add(kCauseBracket, from, from + kResultSlack, k, false);
               } else if (seen.insert({kCauseNone, code}).second) {
                 add(kCauseNone, from, from + kResultSlack, code, false);
               }
@@ -558,17 +583,20 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
   bool matched = false;
   for (const Outcome& outcome : outcomes) {
     if (outcome.cause != result.cause || r < outcome.from || r > outcome.to) continue;
-    if (outcome.cause == kCauseNone && outcome.code != entry.code) continue;
+    if (outcome.code >= 0 && outcome.code != entry.code) continue;
+    if (outcome.early && (entry.count_k != 0 || entry.count_k1 != 0)) continue;
     matched = true;
   }
   std::ostringstream legal;
   for (const Outcome& outcome : outcomes) {
     legal << " cause " << outcome.cause << " in " << outcome.from << ".." << outcome.to;
-    if (outcome.cause == kCauseNone) legal << " code " << outcome.code;
+    if (outcome.code >= 0) legal << " code " << outcome.code;
+    if (outcome.early) legal << " no counts";
     legal << ";";
   }
-  attempt.score(matched, where(line) + text("attempt from %lld ended with cause %lld code %lld; legal:",
-                                            (long long)start, result.cause, entry.code) +
+  attempt.score(matched, where(line) + text("attempt from %lld ended with cause %lld code %lld counts %lld/%lld; legal:",
+                                            (long long)start, result.cause, entry.code, entry.count_k,
+                                            entry.count_k1) +
                              legal.str());
 
   // A pass must follow from its own counts
@@ -695,8 +723,7 @@ void Model::check_trims(CalBench& bench) {
     const bool busy = bit(sampled.busy, phase);
     const bool done = bit(sampled.done, phase);
     const bool in_pulse = start || (busy && !done);
-    const int takeout = sampled.takeout[phase];
-    const bool in_rotation = bit(sampled.active, phase) || takeout == kTakeoutIn || takeout == kTakeoutDrain;
+    const bool in_rotation = bit(sampled.active, phase);
 
     // Follow the phase into rotation and to its first start there
     if (!in_rotation) {
