@@ -13,6 +13,16 @@ mrt_regs_chk.sv
 mrt_seq_chk.sv
 mrt_vloop_chk.sv
 
+// Cover modules
+mrt_cal_handoff_cover.sv
+mrt_cal_sar_cover.sv
+mrt_cal_track_cover.sv
+mrt_fault_cover.sv
+mrt_ontime_cover.sv
+mrt_regs_cover.sv
+mrt_seq_cover.sv
+mrt_vloop_cover.sv
+
 // Binds
 +incdir+.
 mrt_bind.sv

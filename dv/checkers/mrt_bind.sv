@@ -9,3 +9,11 @@
 `include "mrt_regs_bind.svh"
 `include "mrt_seq_bind.svh"
 `include "mrt_vloop_bind.svh"
+
+// Cover binds
+`include "mrt_cal_cover_bind.svh"
+`include "mrt_fault_cover_bind.svh"
+`include "mrt_ontime_cover_bind.svh"
+`include "mrt_regs_cover_bind.svh"
+`include "mrt_seq_cover_bind.svh"
+`include "mrt_vloop_cover_bind.svh"
