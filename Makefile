@@ -40,6 +40,7 @@ COVERAGE_DIR := $(MRT_BUILD_ROOT)/coverage
 FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
+COVER_WAIVERS := dv/tests/cover_waivers.txt
 
 .PHONY: help lint lint-waivers elab test synth pnr formal coverage mutants clean
 
@@ -47,7 +48,7 @@ help:
 	@echo "make lint       Verilator -Wall and slang on the four shipped builds"
 	@echo "make elab       synthesis lint of the full build: no latch, loop, undriven or multiply driven net"
 	@echo "make test       unit and top-level tests (make test TESTS='a b' runs some)"
-	@echo "make coverage   tests with line and branch coverage, $(COVERAGE_MIN)% or more"
+	@echo "make coverage   tests with line and branch coverage, $(COVERAGE_MIN)% or more, and the cover points"
 	@echo "make formal     SymbiYosys proofs in dv/formal/"
 	@echo "make mutants    the mutant shares of the units (dv/mutants/tests.txt)"
 	@echo "make synth      synthesis of the full build against the ASAP7 slow corner"
@@ -93,14 +94,17 @@ test:
 	@$(RUN_TESTS) $(addprefix --only ,$(TESTS)) $(TEST_LISTS)
 
 # Each test writes its coverage data to $MRT_COVERAGE_DIR/<test>.dat when
-# MRT_COVERAGE is 1. The coverage build goes to a folder of its own.
+# MRT_COVERAGE is 1. The coverage build goes to a folder of its own and is kept
+# between runs, while the data and logs start afresh. TESTS='a b' runs some of
+# the tests, which checks the flow but cannot reach the targets.
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is not on PATH"; exit 1; }
-	@rm -rf $(COVERAGE_DIR)
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/tests $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/summary.txt \
+	  $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/cover_points.txt
 	@mkdir -p $(COVERAGE_DIR)/data
 	@echo "coverage: running the tests with coverage"
 	@MRT_COVERAGE=1 MRT_COVERAGE_DIR=$(COVERAGE_DIR)/data MRT_BUILD_ROOT=$(COVERAGE_DIR)/build \
-	  $(RUN_TESTS) --log-dir $(COVERAGE_DIR)/tests $(TEST_LISTS)
+	  $(RUN_TESTS) --log-dir $(COVERAGE_DIR)/tests $(addprefix --only ,$(TESTS)) $(TEST_LISTS)
 	@shopt -s nullglob; data=($(COVERAGE_DIR)/data/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then \
 	  echo "coverage: FAILED, no test wrote coverage data to $(COVERAGE_DIR)/data"; exit 1; \
@@ -109,12 +113,18 @@ coverage:
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}"; \
 	verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat; \
 	verilator_coverage --report summary $(COVERAGE_DIR)/merged.dat | tee $(COVERAGE_DIR)/summary.txt
-	@awk -v min=$(COVERAGE_MIN) ' \
+	@status=0; \
+	awk -v min=$(COVERAGE_MIN) ' \
 	  $$1 == "line" || $$1 == "branch" { pct = $$3; sub(/%/, "", pct); seen[$$1] = 1; \
 	    if (pct + 0 < min) { print "coverage: " $$1 " " pct "% is under " min "%"; bad = 1 } } \
-	  END { if (!seen["line"] || !seen["branch"]) { print "coverage: FAILED, the summary has no line or branch figure"; exit 1 } \
-	        if (bad) { print "coverage: FAILED"; exit 1 } print "coverage: line and branch coverage reached " min "%" }' \
-	  $(COVERAGE_DIR)/summary.txt
+	  END { if (!seen["line"] || !seen["branch"]) { print "coverage: the summary has no line or branch figure"; exit 1 } \
+	        if (bad) exit 1; print "coverage: line and branch coverage reached " min "%" }' \
+	  $(COVERAGE_DIR)/summary.txt || status=1; \
+	echo "coverage: checking the cover points"; \
+	python3 dv/cover_report.py --waivers $(COVER_WAIVERS) --report $(COVERAGE_DIR)/cover_points.txt \
+	  $(COVERAGE_DIR)/merged.dat || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
+	echo "coverage: passed"
 
 # Formal
 
