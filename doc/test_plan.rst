@@ -119,3 +119,133 @@ because the feature or the test is not built yet.
    * - Reduced builds
      - ``top_reduced_*``
      - written
+
+Measured cover points
+~~~~~~~~~~~~~~~~~~~~~
+
+The behaviours that can be seen at the design's signals are also written as
+cover properties in bound cover modules (``dv/checkers/mrt_*_cover.sv``), so
+that ``make coverage`` measures them. A point is named by its label and
+counts the cycles in which it holds, summed over every instance of its module
+(all eight phases, for example). The coverage data merges points that share a
+source line, so each point is written on a line of its own.
+
+``make coverage`` merges the data of every test and then runs
+``dv/cover_report.py`` on it. The target fails on a point with no hit that has
+no line in ``dv/tests/cover_waivers.txt``, on a point that is missing from the
+data, and on a waiver that has no reason, and it keeps the line and branch
+check. It writes the table of points and hits to
+``build/coverage/cover_points.txt``. You can run the flow on some tests with
+``make coverage TESTS='a b'``, but the targets can only be reached with every
+test.
+
+The last column names the tests that hit each point when they were run with
+coverage one by one. A point marked waived has no test yet, and its waiver
+says what that test must do. The full ``make coverage`` run has not been
+made, so the table lists no figure for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Behaviour
+     - Cover points
+     - Test
+   * - Every fine code launched
+     - ``fine_code_00`` to ``fine_code_15``
+     - ``tb_ontime_fine_codes``, ``top_commit_live``
+   * - Missing and early end of pulse at the phase
+     - ``eop_missing``, ``eop_early``
+     - ``tb_ontime_stuck_eop``
+   * - Missing and early end of pulse logged as phase causes
+     - ``phase_eop_missing``, ``phase_eop_early``
+     - ``top_fault_stop_600k``, ``top_fault_stuck_high_300k``
+   * - Coarse-only after two bad pulses in a row
+     - ``coarse_only_bad_pulses``
+     - ``top_fault_stop_600k``, ``top_fault_stuck_high_300k``
+   * - Coarse-only after a give-up with the rail on
+     - ``coarse_only_give_up``
+     - ``top_fault_trim_nonmono``
+   * - Coarse-only after a startup calibration failure
+     - ``coarse_only_startup``
+     - ``top_fault_runaway_startup``
+   * - Line causes on a phase line
+     - ``phase_line_ring_runaway``, ``phase_line_bracket_fail``,
+       ``phase_line_ring_stopped``, ``phase_line_meas_glitch``,
+       ``phase_line_sar_rail``
+     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``; the last
+       three are waived
+   * - Line causes on the replica
+     - ``replica_meas_glitch``, ``replica_ring_runaway``,
+       ``replica_ring_stopped``, ``replica_sar_rail``,
+       ``replica_bracket_fail``, ``replica_drift``
+     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``; the last
+       four are waived
+   * - Rail causes
+     - ``rail_oc_total``, ``rail_overtemp``, ``rail_overvoltage``,
+       ``rail_undervoltage``, ``rail_oc_phase``
+     - ``top_hiccup_limit``, ``top_protect_states``; the last three are
+       waived
+   * - Each retry count and the give-up on a phase line
+     - ``phase_line_retry_1`` to ``phase_line_retry_3``,
+       ``phase_line_gives_up``
+     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``
+   * - Each retry count and the give-up on the replica, tracking freeze
+     - ``replica_retry_1`` to ``replica_retry_3``, ``replica_gives_up``,
+       ``track_freeze``
+     - ``top_fault_glitch_persistent``
+   * - Replica step down and up
+     - ``replica_step_down``, ``replica_step_up``
+     - ``top_drift_25_105``; the step up is waived
+   * - Delta applied to a phase in and out of rotation
+     - ``delta_in_rotation``, ``delta_out_of_rotation``
+     - ``top_drift_25_105``; out of rotation is waived
+   * - Add-back abort, and an abort in each SAR step and in verify
+     - ``add_back_abort``, ``abort_sar_step_1`` to ``abort_sar_step_6``,
+       ``abort_verify``
+     - ``top_phase_en_pulse_300k`` (step 1), ``top_phase_en_live`` (step 3),
+       ``top_step_shed`` (step 3 and verify); steps 2, 4, 5 and 6 are waived
+   * - Boost entry and exit
+     - ``boost_entry``, ``boost_exit``
+     - waived
+   * - Minimum off-time holding a start while a request waits
+     - ``min_off_holds_start``
+     - ``top_step_600k``, ``top_step_shed``
+   * - Pending request passed over a phase that is not pickable
+     - ``pending_passes_phase``
+     - waived
+   * - Phase shed and added back
+     - ``phase_shed``, ``phase_added``
+     - ``top_step_shed``
+   * - Take-out states on ``seq_out_o.takeout``
+     - ``takeout_in``, ``takeout_drain``, ``takeout_out``, ``takeout_recal``
+     - ``top_phase_en_pulse_300k``, ``top_shed_dwell``
+   * - Take-out transitions, a cancel from DRAIN included
+     - ``takeout_in_to_drain``, ``takeout_in_to_recal``,
+       ``takeout_drain_cancel``, ``takeout_drain_to_recal``,
+       ``takeout_recal_to_out``, ``takeout_out_to_in``,
+       ``takeout_in_to_out``, ``takeout_drain_to_out``,
+       ``takeout_recal_to_in``
+     - ``top_phase_en_pulse_300k``; the last three are waived
+   * - Each protection with each response
+     - ``ov_``, ``uv_``, ``oc_phase_``, ``oc_total_`` and ``overtemp_``, each
+       with ``latch``, ``shutdown``, ``hiccup`` and ``log_only``
+     - ``top_hiccup_limit`` (``oc_total_hiccup``), ``top_protect_states``
+       (``overtemp_shutdown``); the other 18 are waived
+   * - Hiccup limit reached
+     - ``rail_hiccup_limit``
+     - ``top_hiccup_limit``
+   * - Commit of each group at its safe point
+     - ``commit_loop``, ``commit_timing``, ``commit_isense``,
+       ``commit_limits``
+     - ``top_commit_live``
+   * - Commit held back until the group's safe point
+     - ``commit_loop_waited``, ``commit_timing_waited``,
+       ``commit_isense_waited``
+     - ``top_commit_live``, ``top_phase_en_pulse_300k``
+   * - PSLVERR on a transfer
+     - ``apb_slave_error``
+     - ``top_apb_unmapped``, ``top_regs_all``
+   * - Full and dropping cause log
+     - ``log_full``, ``log_drop``
+     - waived
