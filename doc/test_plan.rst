@@ -115,7 +115,8 @@ because the feature or the test is not built yet.
      - written
    * - Protections and responses
      - ``top_protect_states``, ``top_hiccup_limit``, ``top_overtemp_hot``
-     - written
+     - written for over-temperature shutdown and total overcurrent hiccup,
+       the other protections and responses are planned
    * - Reduced builds
      - ``top_reduced_*``
      - written
