@@ -30,10 +30,14 @@ module mrt_fault_cover
   typedef logic [NumCauses-1:0] cause_mask_t;
 
   // Sort the raised causes by source
+  // Each mask has a bit for every cause code, and only the codes that its
+  // source can raise are covered.
+  /* verilator lint_off UNUSEDSIGNAL */
   cause_mask_t phase_line_cause;
   cause_mask_t replica_cause;
   cause_mask_t phase_cause;
   cause_mask_t rail_cause;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     phase_line_cause = '0;
@@ -42,7 +46,7 @@ module mrt_fault_cover
     rail_cause       = '0;
     for (int s = 0; s < NumSlots; s++) begin
       if (raise_i[s]) begin
-        unique case (source_i[s])
+        case (source_i[s])
           SRC_LINE: begin
             if (index_i[s] == LineIdxW'(ReplicaLine)) begin
               replica_cause[cause_i[s]] = 1'b1;

@@ -14,7 +14,10 @@ module mrt_regs_cover
 );
 
   // Find a group that waited for its safe point
+  // The limits group applies at once, so its bit is never read.
+  /* verilator lint_off UNUSEDSIGNAL */
   shadow_group_t waited_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

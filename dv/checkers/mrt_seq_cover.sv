@@ -55,7 +55,7 @@ module mrt_seq_cover
     {recal_to_out, recal_to_in, out_to_in} = '0;
     for (int p = 0; p < NumPhases; p++) begin
       state_seen[seq_out_i.takeout[p]] = 1'b1;
-      unique case ({takeout_q[p], seq_out_i.takeout[p]})
+      case ({takeout_q[p], seq_out_i.takeout[p]})
         {TAKEOUT_IN, TAKEOUT_DRAIN}: in_to_drain = 1'b1;
         {TAKEOUT_IN, TAKEOUT_RECAL}: in_to_recal = 1'b1;
         {TAKEOUT_IN, TAKEOUT_OUT}: in_to_out = 1'b1;
