@@ -27,6 +27,10 @@ constexpr int kEopRecentKept = 8;
 // Interleave: spacing within half the running mean either way, a bench
 // figure because the specification gives none
 constexpr uint64_t kSteadyCycles = 256;
+
+// A shed or an add changes the active count in the ramp, and its first starts
+// are not spaced evenly, so the spacing is judged again only after this long
+constexpr uint64_t kEnableSettleCycles = 1024;
 constexpr double kSpacingTolerance = 0.5;
 constexpr double kSpacingAverage = 16.0;
 constexpr int kSpacingWarmup = 16;
@@ -369,6 +373,7 @@ void Model::reset_state() {
   stages_before_ = false;
   latency_watch_.clear();
   sense_.reset();
+  shed_watch_.reset();
   pending_history_.clear();
   ss_done_ = false;
   table_valid_.fill(false);
@@ -459,6 +464,11 @@ void Model::step(uint64_t edge) {
     loop_cycle.ripple = flops * int64_t{vin_history_.at(past)} - actives * int64_t{ref_history_.at(past) >> 3};
   }
   if (loop_cycle.sample_valid && std::abs(loop_cycle.sample) > kQuietErrorLsb) last_loud_sample_ = cycle;
+  resolve_spacing(cycle, false);
+  if (before != nullptr && before->ps_en != now->ps_en && now->ps_en != 0 && before->ps_en != 0) {
+    enable_change_ = cycle;
+    spacing_count_ = 0;
+  }
   loop_.set_edge(cycle);
   const bool trigger = loop_.step(loop_config(registers_), loop_cycle);
 
@@ -481,6 +491,19 @@ void Model::step(uint64_t edge) {
   }
 
   track_rail(edge);
+
+  // Add and shed decisions against the stage enables
+  if (options_.enable_shedding) {
+    ShedCycle shed;
+    shed.cycle = cycle;
+    shed.tick_known = tick_locked_;
+    shed.tick = tick_now_;
+    shed.boost = loop_.boost();
+    shed.total = static_cast<int>(sense_.total_history().at(cycle));
+    shed.active = now->ps_en;
+    shed.active_next = ahead != nullptr ? ahead->ps_en : now->ps_en;
+    shed_watch_.step(shed, shed_config(registers_), checks_.shed_decision);
+  }
   score_pulses(edge);
   score_latency(edge);
   pending_before_ = pending_;
@@ -621,7 +644,7 @@ void Model::sequence(uint64_t edge, bool trigger) {
 void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   if (observed == 0) return;
   const uint64_t from = start > kSteadyCycles ? start - kSteadyCycles : 0;
-  const bool quiet = start > last_loud_sample_ + kSteadyCycles;
+  const bool quiet = start > last_loud_sample_ + kSteadyCycles && start > enable_change_ + kEnableSettleCycles;
   const bool steady = rail_ == RailState::kRegulate && start >= rail_since_ + kRegulateSettle && !boost && quiet &&
                       popcount(observed) == 1 && ref_history_.in_window(from, start - 2).size() == 1;
   const int phase = __builtin_ctz(observed);
@@ -655,10 +678,10 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   if (spacing_count_ >= kSpacingWarmup && !burst && !gap_after_burst && judged) {
     even = spacing >= spacing_mean_ * (1.0 - kSpacingTolerance) && spacing <= spacing_mean_ * (1.0 + kSpacingTolerance);
   }
-  checks_.interleave.score(phase == expected && even,
-                           format("start %llu on phase %d after phase %d (expected %d), spacing %.0f cycles against "
-                                  "a mean of %.1f",
-                                  ull(start), phase, interleave_phase_, expected, spacing, spacing_mean_));
+  pending_spacing_.push_back({start, phase == expected && even,
+                              format("start %llu on phase %d after phase %d (expected %d), spacing %.0f cycles against "
+                                     "a mean of %.1f",
+                                     ull(start), phase, interleave_phase_, expected, spacing, spacing_mean_)});
   if (burst) {
     spacing_count_ = 0;
   } else if (!gap_after_burst) {
@@ -668,6 +691,16 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
   }
   interleave_phase_ = phase;
   interleave_cycle_ = start;
+}
+
+// A spacing is judged once the error samples after it are known, because the
+// ADC shows a load step only some 60 cycles after the starts react to it
+void Model::resolve_spacing(uint64_t cycle, bool final) {
+  while (!pending_spacing_.empty() && (final || pending_spacing_.front().start + kSteadyCycles < cycle)) {
+    const PendingSpacing& spacing = pending_spacing_.front();
+    if (last_loud_sample_ < spacing.start) checks_.interleave.score(spacing.good, spacing.detail);
+    pending_spacing_.pop_front();
+  }
 }
 
 void Model::score_latency(uint64_t edge) {
@@ -793,6 +826,11 @@ void Model::apb(uint64_t edge) {
     } else if (!rail_after && rail_before && rail_ != RailState::kLatched) {
       enter(RailState::kOff, edge, "CTRL.RAIL_EN cleared");
     }
+
+    // FAULT_CLEAR takes a latched rail to OFF
+    const bool fault_clear = address == reg::kCtrl && !error && (now->pwdata & reg::kFaultClearBit) != 0 &&
+                             (now->pstrb & 1u) != 0;
+    if (fault_clear && rail_ == RailState::kLatched) enter(RailState::kOff, edge, "CTRL.FAULT_CLEAR");
     if (((registers_.shadow(reg::kRefCfg) ^ ref_before) >> 16) != 0 && tick_locked_) {
       tick_locked_ = false;
       resync("tick", format("REF_CFG.TICK_DIV written at edge %llu; tick phase relearned", ull(edge)));
@@ -1030,6 +1068,7 @@ void Model::track_rail(uint64_t edge) {
 
   const bool tick_now = tick_locked_ && cycle == next_tick_;
   if (tick_now) next_tick_ += tick_div + 1;
+  tick_now_ = tick_now;
 
   // Leaving a stopped state shows as a code step or enabled stages
   const bool stopped = rail_ == RailState::kCalibrate || rail_ == RailState::kFault ||
@@ -1258,6 +1297,7 @@ void Model::score_pulse(const SeenPulse& pulse) {
 // Report
 
 int Model::report(std::ostream& out) {
+  resolve_spacing(0, true);
   out << "reference model: " << edges_stepped_ << " edges stepped, " << pulses_scored_ << " pulses scored, "
       << "largest sample-to-PWM latency " << max_latency_ << " cycles\n";
   out << "reference model: the last " << options_.lookahead << " edges before the report are not stepped\n";
@@ -1287,7 +1327,8 @@ int Model::report(std::ostream& out) {
                         &checks_.trim_handoff,  &checks_.trim_step,       &checks_.stage_cut,
                         &checks_.pwm_width,     &checks_.bad_pulse_mode,  &checks_.sar_bracket,
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
-                        &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log};
+                        &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
+                        &checks_.shed_decision};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {
