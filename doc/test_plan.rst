@@ -99,8 +99,8 @@ because the feature or the test is not built yet.
      - ``top_fault_stop_*``, ``make formal`` (reset mid-SAR), ``top_drift_25_105``
      - written, a VID ramp during tracking is planned
    * - Per-phase overcurrent held on one phase, every trigger served
-     - one phase held over its limit
-     - planned
+     - ``top_oc_phase_held``
+     - written
    * - Load step during a shed phase's recalibration
      - ``top_step_shed``
      - written, a step in each SAR step is planned
@@ -114,9 +114,11 @@ because the feature or the test is not built yet.
      - ``top_telemetry``
      - written
    * - Protections and responses
-     - ``top_protect_states``, ``top_hiccup_limit``, ``top_overtemp_hot``
-     - written for over-temperature shutdown and total overcurrent hiccup,
-       the other protections and responses are planned
+     - ``top_protect_states``, ``top_hiccup_limit``, ``top_overtemp_hot``,
+       ``top_oc_total_responses``, ``top_oc_phase_held``
+     - written for over-temperature shutdown, every total overcurrent
+       response and per-phase overcurrent hiccup and log only, the others
+       are planned
    * - Reduced builds
      - ``top_reduced_*``
      - written
@@ -169,13 +171,14 @@ made, so the table lists no figure for it.
      - ``top_fault_trim_nonmono``
    * - Coarse-only after a startup calibration failure
      - ``coarse_only_startup``
-     - ``top_fault_runaway_startup``
+     - ``top_fault_runaway_startup``, ``top_ring_stop_mid_sar``
    * - Line causes on a phase line
      - ``phase_line_ring_runaway``, ``phase_line_bracket_fail``,
        ``phase_line_ring_stopped``, ``phase_line_meas_glitch``,
        ``phase_line_sar_rail``
-     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``; the last
-       three are waived
+     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``,
+       ``top_ring_stop_mid_sar``, ``top_shed_retry_addback`` (a known issue,
+       for the glitch); ``phase_line_sar_rail`` is waived
    * - Line causes on the replica
      - ``replica_meas_glitch``, ``replica_ring_runaway``,
        ``replica_ring_stopped``, ``replica_sar_rail``,
@@ -183,38 +186,39 @@ made, so the table lists no figure for it.
      - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``; the last
        four are waived
    * - Rail causes
-     - ``rail_oc_total``, ``rail_overtemp``, ``rail_overvoltage``,
-       ``rail_undervoltage``, ``rail_oc_phase``
-     - ``top_hiccup_limit``, ``top_protect_states``; the last three are
-       waived
+     - ``rail_oc_total``, ``rail_overtemp``, ``rail_oc_phase``,
+       ``rail_overvoltage``, ``rail_undervoltage``
+     - ``top_hiccup_limit``, ``top_protect_states``, ``top_oc_phase_held``;
+       the last two are waived
    * - Each retry count and the give-up on a phase line
      - ``phase_line_retry_1`` to ``phase_line_retry_3``,
        ``phase_line_gives_up``
-     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``
+     - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``,
+       ``top_ring_stop_mid_sar``
    * - Each retry count and the give-up on the replica, tracking freeze
      - ``replica_retry_1`` to ``replica_retry_3``, ``replica_gives_up``,
        ``track_freeze``
      - ``top_fault_glitch_persistent``
    * - Replica step down and up
      - ``replica_step_down``, ``replica_step_up``
-     - ``top_drift_25_105``; the step up is waived
+     - ``top_drift_25_105``, ``top_drift_vid_ramp``; the step up is waived
    * - Delta applied to a phase in and out of rotation
      - ``delta_in_rotation``, ``delta_out_of_rotation``
-     - ``top_drift_25_105``; out of rotation is waived
+     - ``top_drift_25_105``, ``top_shed_held_drift``
    * - Add-back abort, and an abort in each SAR step and in verify
      - ``add_back_abort``, ``abort_sar_step_1`` to ``abort_sar_step_6``,
        ``abort_verify``
-     - ``top_phase_en_pulse_300k`` (step 1), ``top_phase_en_live`` (step 3),
-       ``top_step_shed`` (step 3 and verify); steps 2, 4, 5 and 6 are waived
+     - ``top_shed_addback_windows``, ``top_shed_addback_windows_seed2``
    * - Boost entry and exit
      - ``boost_entry``, ``boost_exit``
      - waived
    * - Minimum off-time holding a start while a request waits
      - ``min_off_holds_start``
      - ``top_step_600k``, ``top_step_shed``
-   * - Pending request passed over a phase that is not pickable
-     - ``pending_passes_phase``
-     - waived
+   * - Request passed over a phase that is not pickable, and a pending
+       request passed over one
+     - ``request_passes_phase``, ``pending_passes_phase``
+     - ``top_oc_phase_held``; ``pending_passes_phase`` is waived
    * - Phase shed and added back
      - ``phase_shed``, ``phase_added``
      - ``top_step_shed``
@@ -231,8 +235,10 @@ made, so the table lists no figure for it.
    * - Each protection with each response
      - ``ov_``, ``uv_``, ``oc_phase_``, ``oc_total_`` and ``overtemp_``, each
        with ``latch``, ``shutdown``, ``hiccup`` and ``log_only``
-     - ``top_hiccup_limit`` (``oc_total_hiccup``), ``top_protect_states``
-       (``overtemp_shutdown``); the other 18 are waived
+     - ``top_hiccup_limit``, ``top_oc_total_responses`` (every
+       ``oc_total_`` point), ``top_oc_phase_held`` (``oc_phase_hiccup``,
+       ``oc_phase_log_only``), ``top_protect_states``
+       (``overtemp_shutdown``); the other 13 are waived
    * - Hiccup limit reached
      - ``rail_hiccup_limit``
      - ``top_hiccup_limit``

@@ -81,10 +81,10 @@ module mrt_seq_cover
     end
   end
 
-  // Find a pending request served past the next phase in rotation
+  // Find a request served past the next phase in rotation
   logic passed_over;
 
-  assign passed_over = seq_out_i.pending && !boost_i && (|start_next_i) &&
+  assign passed_over = request_i && !boost_i && (|start_next_i) &&
                        wanted_i[rotation_base_i] && !pickable_i[rotation_base_i];
 
   // Take-out states
@@ -110,6 +110,7 @@ module mrt_seq_cover
 
   // Trigger service
   min_off_holds_start : cover property (@(posedge clk_i) disable iff (!rst_ni) request_i && (|off_held) && !(|start_next_i));
-  pending_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over);
+  request_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over);
+  pending_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over && seq_out_i.pending);
 
 endmodule

@@ -119,7 +119,7 @@ with it. The targets are the requirements' figures.
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
-| Test plan cover points | 68 of 110 hit in 23 tests (21 top-level, 2 on-time), 42 waived until their tests are written (`dv/tests/cover_waivers.txt`); not yet measured over every test | every point hit or waived with a reason | `dv/cover_report.py` on those tests run with `MRT_COVERAGE=1`; `make coverage` for all |
+| Test plan cover points | 82 of 111 hit in 35 tests (33 top-level, 2 on-time), 29 waived until their tests are written (`dv/tests/cover_waivers.txt`); not yet measured over every test | every point hit or waived with a reason | `dv/cover_report.py` on those tests run with `MRT_COVERAGE=1`; `make coverage` for all |
 | Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 
