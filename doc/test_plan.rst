@@ -93,11 +93,12 @@ because the feature or the test is not built yet.
      - drift run with a phase held shed
      - planned
    * - Boundary code within one count of the target, no cause
-     - line model on a boundary code
-     - planned
+     - ``top_boundary_seed1`` to ``top_boundary_seed6``, ``top_boundary_above``
+     - written
    * - Ring stopping mid-window, reset mid-SAR, voltage ramp during tracking
-     - ``top_fault_stop_*``, ``make formal`` (reset mid-SAR), ``top_drift_25_105``
-     - written, a VID ramp during tracking is planned
+     - ``top_ring_stop_mid_sar``, ``top_reset_mid_sar``, ``make formal``
+       (reset mid-SAR), ``top_drift_vid_ramp``
+     - written
    * - Per-phase overcurrent held on one phase, every trigger served
      - ``top_oc_phase_held``
      - written
