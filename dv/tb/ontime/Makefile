@@ -35,6 +35,11 @@ FORMAL_CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_formal_chk.sv)
 FORMAL_CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_formal_bind.svh)
 FORMAL_CHECKER_FILES := $(if $(and $(FORMAL_CHECKER),$(FORMAL_CHECKER_BIND)),$(FORMAL_CHECKER) $(FORMAL_CHECKER_BIND),)
 
+# Cover points and their bind, read as a source of their own
+COVER := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover.sv)
+COVER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover_bind.svh)
+COVER_SOURCES := $(if $(and $(COVER),$(COVER_BIND)),$(COVER) $(COVER_BIND),)
+
 COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
 
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module mrt_ontime_tb --Mdir $(BUILD_DIR) \
@@ -50,11 +55,11 @@ check-sources:
 	  { echo "tb_ontime: $(MRT_RTL_ROOT)/ontime/mrt_ontime.sv does not exist yet"; exit 1; }
 
 $(BINARY): $(RTL_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) $(CPP_HEADERS) $(CHECKER) $(CHECKER_BIND) \
-    $(FORMAL_CHECKER_FILES) $(TB_DIR)/Makefile | check-sources
+    $(FORMAL_CHECKER_FILES) $(COVER_SOURCES) $(TB_DIR)/Makefile | check-sources
 	@mkdir -p $(BUILD_DIR)
 	@echo "tb_ontime: verilating into $(BUILD_DIR)"
 	@$(VERILATOR) $(VERILATOR_FLAGS) $(CURDIR)/lint/verilator.vlt \
 	  -F $(MRT_RTL_ROOT)/mrt_base.f $(wildcard $(MRT_RTL_ROOT)/ontime/*.sv) $(CHECKER_FLAGS) \
-	  $(FORMAL_CHECKER_FILES) $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
+	  $(FORMAL_CHECKER_FILES) $(COVER_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD_DIR)/build.log; echo "tb_ontime: build FAILED"; exit 1; }
 	@echo "tb_ontime: built $(BINARY)"

@@ -89,7 +89,7 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 | `make test` | unit and top-level tests |
 | `make formal` | proofs of the SAR, the trim hand-off, the cause log and the pulse bound |
 | `make simcheck` | the on-time unit tests and `top_fault_stop_600k` with every bound checker, in the team's simulator (see `tools/`) |
-| `make coverage` | tests with line and branch coverage |
+| `make coverage` | tests with line and branch coverage, and the test plan's cover points |
 | `make mutants` | the mutant table |
 | `make synth` | synthesis of the full design at 400 MHz |
 | `make pnr` | place and route of the full design at the slow and fast corners, the layout report check, the pulse gate check on the routed netlist and the equivalence of the routed netlist |
@@ -133,6 +133,7 @@ with it. The targets are the requirements' figures.
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
+| Test plan cover points | 82 of 111 hit in 35 tests (33 top-level, 2 on-time), 29 waived until their tests are written (`dv/tests/cover_waivers.txt`); not yet measured over every test | every point hit or waived with a reason | `dv/cover_report.py` on those tests run with `MRT_COVERAGE=1`; `make coverage` for all |
 | Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +134.5 ps (WC) and +169.0 ps (BC), worst hold slack +53.7 ps (WC) and +24.5 ps (BC); 48,816 cells without fill, 7,219 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
