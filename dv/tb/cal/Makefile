@@ -34,6 +34,12 @@ CHECKER := $(wildcard $(CHECKER_DIR)/mrt_cal_chk.sv)
 CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_cal_bind.svh)
 CHECKER_FLAGS := $(if $(and $(CHECKER),$(CHECKER_BIND)),+define+MRT_CAL_BIND +incdir+$(CHECKER_DIR) $(CHECKER),)
 
+# Cover points and their bind, read as sources of their own
+COVER := $(wildcard $(CHECKER_DIR)/mrt_cal_sar_cover.sv $(CHECKER_DIR)/mrt_cal_track_cover.sv \
+  $(CHECKER_DIR)/mrt_cal_handoff_cover.sv)
+COVER_BIND := $(wildcard $(CHECKER_DIR)/mrt_cal_cover_bind.svh)
+COVER_SOURCES := $(if $(and $(COVER),$(COVER_BIND)),$(COVER) $(COVER_BIND),)
+
 COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
 
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module mrt_cal_tb --Mdir $(BUILD_DIR) \
@@ -49,11 +55,11 @@ check-sources:
 	  { echo "tb_cal: $(MRT_RTL_ROOT)/cal/mrt_cal.sv does not exist yet"; exit 1; }
 
 $(BINARY): $(RTL_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) $(CPP_HEADERS) $(CHECKER) $(CHECKER_BIND) \
-    $(TB_DIR)/Makefile | check-sources
+    $(COVER_SOURCES) $(TB_DIR)/Makefile | check-sources
 	@mkdir -p $(BUILD_DIR)
 	@echo "tb_cal: verilating into $(BUILD_DIR)"
 	@$(VERILATOR) $(VERILATOR_FLAGS) $(CURDIR)/lint/verilator.vlt \
 	  -F $(MRT_RTL_ROOT)/mrt_base.f $(wildcard $(MRT_RTL_ROOT)/cal/*.sv) $(CHECKER_FLAGS) \
-	  $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
+	  $(COVER_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD_DIR)/build.log; echo "tb_cal: build FAILED"; exit 1; }
 	@echo "tb_cal: built $(BINARY)"
