@@ -105,13 +105,11 @@ module mrt_ontime_chk
   else $error("pulse or launch kept after the stages were disabled");
 
   // Check launch and armed
+  // The mode is latched at each start, so a coarse-only phase is judged by
+  // the mode that its pulse started in, not by a change during the pulse.
   launch_fine_only_a :
   assert property (launch_i |-> fine_i && model_fine_q)
   else $error("launch in coarse-only mode");
-
-  launch_coarse_never_a :
-  assert property (launch_i |-> fine_mode_i)
-  else $error("launch while the phase is in coarse-only mode");
 
   launch_window_a :
   assert property (launch_i |-> model_busy_q && model_age_q >= model_launch_age &&
