@@ -534,8 +534,9 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - PHASE_STATE
      - RO
      - ACTIVE (7:0), FINE (15:8), READY (23:16), CALIBRATING (31:24)
-     - 0
-     - ACTIVE is IN or DRAIN
+     - 0, 0, 0xFF, 0
+     - ACTIVE is IN or DRAIN. READY is each phase line's ready flag (see
+       Trim hand-off), high from reset because an idle line is ready
    * - 0x1C0 + 4n
      - TEL_PHASE[n]
      - RO

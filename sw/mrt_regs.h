@@ -589,7 +589,7 @@
 
 /* PHASE_STATE, read-only */
 #define MRT_PHASE_STATE_OFFSET                   0x1A0u
-#define MRT_PHASE_STATE_RESET                    0x00000000u
+#define MRT_PHASE_STATE_RESET                    0x00FF0000u
 #define MRT_PHASE_STATE_RW_MASK                  0x00000000u
 #define MRT_PHASE_STATE_ACTIVE_SHIFT             0u
 #define MRT_PHASE_STATE_ACTIVE_WIDTH             8u
