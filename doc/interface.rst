@@ -1083,13 +1083,30 @@ detection:
        or at 0 or 63
 
 A failed attempt is answered by the fault manager with retry or give-up
-within 8 cycles. A retry starts a new attempt at once, and a stopped or
-runaway ring therefore uses up its retries within a few microseconds. After
-three retries (four failed attempts in a row) the line gives up, and its
-retry count starts again from 0 for a later attempt: a phase line stays in
-coarse-only mode until it next passes, and the replica freezes tracking.
-While a failed attempt waits for its answer the line takes no new start, so
-the retry count is never reset behind the fault manager.
+within 8 cycles. After three retries (four failed attempts in a row) the line
+gives up, and its retry count starts again from 0 for a later attempt: a
+phase line stays in coarse-only mode until it next passes, and the replica
+freezes tracking. While a failed attempt waits for its answer, and while its
+retry is held, the line takes no new start, so the retry count is never reset
+behind the fault manager.
+
+When a retry starts depends on the rail state in the cycle of the answer:
+
+* In CALIBRATE the retry starts its attempt at once, so a stopped or runaway
+  ring at startup uses up its retries within 50 µs.
+* In every other rail state the retry is held, and its attempt starts at the
+  second window start after the answer. A window start in the cycle of the
+  answer does not count. A held retry therefore starts more than one window
+  and at most two windows (4,160 to 8,320 cycles) after its answer, and the
+  three retries of a line span at least three windows (about 31 µs). A held
+  retry starts at once if the rail enters CALIBRATE first.
+
+CAL_STATUS.BUSY shows a line with a held retry as not busy. The rail entering
+OFF, FAULT_OFF, HICCUP_WAIT or LATCHED from another state drops a held retry,
+and also a retry answered in the cycle of that entry. No attempt starts, the
+line's retry count starts again from 0 and GAVE_UP stays clear, so a phase
+line stays in coarse-only mode until its next pass. An attempt that is
+already running when the rail stops is not dropped and finishes.
 
 Drift during an attempt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1122,8 +1139,9 @@ Attempt starts
 ~~~~~~~~~~~~~~
 
 An attempt starts on a line for any of the reasons below. A start that finds
-the line calibrating, or waiting for the answer to a failed attempt, has no
-effect, and the attempt in progress continues with its retry count.
+the line calibrating, waiting for the answer to a failed attempt or holding a
+retry has no effect, and the attempt in progress or the held retry continues
+with its retry count.
 
 .. list-table::
    :header-rows: 1
@@ -1143,7 +1161,9 @@ effect, and the attempt in progress continues with its retry count.
      - The fault manager's recovery strobe at a bad-pulse fallback (see
        Recovery of a degraded phase).
    * - Retry
-     - The fault manager's answer to a failed attempt.
+     - The fault manager's answer to a failed attempt, at once in CALIBRATE
+       and otherwise at the second window start after the answer (see
+       Causes).
 
 A phase is *in rotation* while it is active (see Phase sequencer). A line
 that gave up is calibrated again when its phase is next taken out.
@@ -1169,11 +1189,14 @@ in coarse-only mode while its ring runs, because a coarse-only phase never
 launches its line. Trial codes are written only between its pulses. The
 attempt reports its own cause, so a line that has stopped fails its health
 check as a stopped ring (cause 1) and one that runs away as a runaway ring
-(cause 2), and the usual retries follow. A pass returns the phase to fine
-mode at a pulse-done, as given under Timing mode. After the third failed
-retry the phase stays in coarse-only mode until the rail is restarted, you
-calibrate the line through CAL_CTRL, or the phase is taken out and
-recalibrated.
+(cause 2), and the usual retries follow, each held to the second window
+start after its answer (see Causes). A line that runs again within three
+windows (about 31 µs) of its first failed attempt is therefore measured
+afresh by its last retry at least. A pass returns the phase
+to fine mode at a pulse-done, as given under Timing mode. After the third
+failed retry, or a retry dropped by the rail, the phase stays in coarse-only
+mode until the rail is restarted, you calibrate the line through CAL_CTRL, or
+the phase is taken out and recalibrated.
 
 A line that stops for good while its phase runs in fine mode therefore
 leaves these entries in the cause log, in this order:
@@ -1279,9 +1302,10 @@ START write.
 
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
-or given up. BUSY is low in the few cycles between a failed attempt and its
-retry, so DONE can be high there too, and you should read CAL_TABLE to see
-whether a line has finished. STATUS.CAL_DONE shows instead that the startup
+or given up. BUSY is low between a failed attempt and the start of its retry,
+for a few cycles in CALIBRATE and for up to two windows while the retry is
+held, so DONE can be high there too. Read CAL_TABLE to see whether a line has
+finished. STATUS.CAL_DONE shows instead that the startup
 calibration of the rail has ended, which releases soft-start.
 
 Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
@@ -1443,8 +1467,14 @@ Requests that meet
    * - A queued delta and a pulse start on one phase
      - The start wins and the delta waits for the next pulse-done.
    * - CAL_CTRL.START, a recovery or a take-out recalibration on a line
-       already calibrating or waiting for the answer to a failed attempt
+       already calibrating, waiting for the answer to a failed attempt or
+       holding a retry
      - The line's attempt, or its retry, continues with its retry count.
+   * - A retry answer and a window start
+     - The window start is not counted towards the held retry.
+   * - The rail entering OFF or a fault state, and a retry answer or a held
+       retry
+     - The retry is dropped and the line's retry count starts again from 0.
    * - An add strobe and the result of the phase's attempt
      - The result stands and the attempt is not aborted.
    * - An add strobe and a waiting take-out recalibration

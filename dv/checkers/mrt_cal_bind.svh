@@ -14,5 +14,7 @@ bind mrt_cal mrt_cal_chk #(
     .cal_fault_o (cal_fault_o),
     .cal_ready_o (cal_ready_o),
     .cal_status_o(cal_status_o),
+    .fault_cal_i (fault_cal_i),
+    .window_start(ref_window_start),
     .track_active(track_active)
 );

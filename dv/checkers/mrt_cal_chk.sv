@@ -21,7 +21,9 @@ module mrt_cal_chk
     input cal_fault_t                            cal_fault_o,
     input cal_ready_t                            cal_ready_o,
     input cal_status_t                           cal_status_o,
+    input fault_cal_t                            fault_cal_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                                  window_start,
     input logic                                  track_active
 );
 
@@ -35,6 +37,13 @@ module mrt_cal_chk
   logic       [ NumLines-1:0] chk_bracket;
   logic       [NumPhases-1:0] chk_rotation;
   logic       [NumPhases-1:0] chk_placed_q;
+  logic                       chk_calibrate;
+  logic                       chk_halted;
+  logic                       chk_halted_q;
+  logic                       chk_halt_entry;
+  logic       [ NumLines-1:0] chk_held_q;
+  logic       [ NumLines-1:0] chk_seen_q;
+  logic       [ NumLines-1:0] chk_due;
 
   // Unpack the table
   for (genvar line = 0; line < NumLines; line++) begin : g_entry
@@ -158,8 +167,67 @@ module mrt_cal_chk
 
     abort_ends_attempt :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cal_fault_o.aborted[line] |-> (chk_fell[line] && (line < NumPhases)))
-    else $error("line %0d: abort outside an attempt", line);
+        cal_fault_o.aborted[line] |-> ((chk_fell[line] && (line < NumPhases)) ||
+        (chk_halt_entry && (chk_held_q[line] || fault_cal_i.retry[line]))))
+    else $error("line %0d: abort outside an attempt or a held retry", line);
+  end
+
+  // Follow each retry from its answer to its launch
+  // Outside CALIBRATE the attempt starts at the second window start after the
+  // answer, and the rail entering OFF or a fault state drops it.
+  assign chk_calibrate = (fault_ctrl_i.rail_state == RAIL_CALIBRATE);
+  assign chk_halted = (fault_ctrl_i.rail_state == RAIL_OFF) ||
+      (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) ||
+      (fault_ctrl_i.rail_state == RAIL_HICCUP_WAIT) || (fault_ctrl_i.rail_state == RAIL_LATCHED);
+  assign chk_halt_entry = chk_halted && !chk_halted_q;
+  assign chk_due = chk_held_q & {NumLines{!chk_halt_entry}} &
+      ({NumLines{chk_calibrate}} | ({NumLines{window_start}} & chk_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_halted_q <= 1'b1;
+      chk_held_q   <= '0;
+      chk_seen_q   <= '0;
+    end else begin
+      chk_halted_q <= chk_halted;
+      for (int line = 0; line < NumLines; line++) begin
+        if (chk_halt_entry || chk_due[line]) begin
+          chk_held_q[line] <= 1'b0;
+        end else if (fault_cal_i.retry[line] && !chk_calibrate) begin
+          chk_held_q[line] <= 1'b1;
+          chk_seen_q[line] <= 1'b0;
+        end else if (chk_held_q[line] && window_start) begin
+          chk_seen_q[line] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar line = 0; line < NumLines; line++) begin : g_retry
+    retry_at_once_in_calibrate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fault_cal_i.retry[line] && chk_calibrate) |=> cal_status_o.busy[line])
+    else $error("line %0d: retry in CALIBRATE did not start at once", line);
+
+    retry_held_not_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ((chk_held_q[line] && !chk_due[line]) || (fault_cal_i.retry[line] && !chk_calibrate)) |=>
+        !cal_status_o.busy[line])
+    else $error("line %0d: held retry started before its second window start", line);
+
+    retry_starts_when_due :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_due[line] |=> cal_status_o.busy[line])
+    else $error("line %0d: held retry did not start at its second window start", line);
+
+    retry_dropped_at_halt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (chk_halt_entry && (chk_held_q[line] || fault_cal_i.retry[line])) |->
+        cal_fault_o.aborted[line])
+    else $error("line %0d: held retry not dropped when the rail stopped", line);
+
+    retry_cover_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) chk_due[line] && !chk_calibrate);
   end
 
   // Check the ring enables and results against the previous cycle

@@ -117,7 +117,7 @@ module mrt_fault_chk
       fault_status_i.dropped >= dropped_past)
   else $error("dropped count went down from %0d", dropped_past);
 
-  // Count the retries since each line's last pass or give-up
+  // Count the retries since each line's last pass, give-up or dropped retry
   logic [NumLines-1:0][RetryW:0] retries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,7 +125,7 @@ module mrt_fault_chk
       retries_q <= '0;
     end else begin
       for (int l = 0; l < NumLines; l++) begin
-        if (fault_cal_i.give_up[l] ||
+        if (fault_cal_i.give_up[l] || cal_fault_i.aborted[l] ||
             (cal_fault_i.result_valid[l] && cal_fault_i.result_cause[l] == CAUSE_NONE)) begin
           retries_q[l] <= '0;
         end else if (fault_cal_i.retry[l]) begin

@@ -98,7 +98,17 @@ module mrt_cal
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
   logic       [ NumBuilt-1:0]             ctrl_answer_wait_q;
+  logic                                   ctrl_rail_halted;
+  logic                                   ctrl_rail_halted_q;
+  logic                                   ctrl_rail_halt_entry;
   logic       [NumPhases-1:0]             ctrl_line_taken;
+
+  // Retries held for the window grid
+  logic       [ NumBuilt-1:0]             hold_q;
+  logic       [ NumBuilt-1:0]             hold_window_seen_q;
+  logic       [ NumBuilt-1:0]             hold_release;
+  logic       [ NumBuilt-1:0]             hold_drop;
+  logic       [ NumBuilt-1:0]             retry_launch;
 
   // Results and table
   logic       [ NumLines-1:0]             line_busy;
@@ -151,7 +161,7 @@ module mrt_cal
         .rst_ni           (rst_ni),
         .cal_cfg_i        (cal_cfg_i),
         .start_i          (sar_start[line]),
-        .retry_i          (fault_cal_i.retry[line]),
+        .retry_i          (retry_launch[line]),
         .abort_i          (sar_abort[line]),
         .window_start_i   (ref_window_start),
         .window_count_i   (ring_window_count[line]),
@@ -334,7 +344,8 @@ module mrt_cal
   end
 
   // Hold new starts off a line whose failed attempt awaits its answer
-  // A start there would reset the retry count behind the fault manager's back.
+  // A start there, or while its retry is held, would reset the retry count
+  // behind the fault manager's back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_answer_wait_q <= '0;
@@ -348,7 +359,53 @@ module mrt_cal
     end
   end
 
-  assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0];
+  assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0] |
+      hold_q[NumPhases-1:0];
+
+  // Find the rail entering OFF or a fault state
+  assign ctrl_rail_halted = (fault_ctrl_i.rail_state == RAIL_OFF) ||
+      (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) ||
+      (fault_ctrl_i.rail_state == RAIL_HICCUP_WAIT) || (fault_ctrl_i.rail_state == RAIL_LATCHED);
+
+  // The rail leaves reset in OFF, which is no entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_rail_halted_q <= 1'b1;
+    end else begin
+      ctrl_rail_halted_q <= ctrl_rail_halted;
+    end
+  end
+
+  assign ctrl_rail_halt_entry = ctrl_rail_halted && !ctrl_rail_halted_q;
+
+  // Hold each background retry to the second window start after its answer
+  // A stopped ring fails its retries in a few microseconds, so immediate
+  // retries in operation would give up on an upset shorter than one window.
+  // In CALIBRATE the retry starts at once to keep startup inside its budget.
+  assign hold_drop = {NumBuilt{ctrl_rail_halt_entry}} &
+      (hold_q | fault_cal_i.retry[NumBuilt-1:0]);
+  assign hold_release = {NumBuilt{!ctrl_rail_halt_entry}} & hold_q &
+      ({NumBuilt{ctrl_rail_calibrate}} | ({NumBuilt{ref_window_start}} & hold_window_seen_q));
+  assign retry_launch = hold_release |
+      ({NumBuilt{ctrl_rail_calibrate}} & fault_cal_i.retry[NumBuilt-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q             <= '0;
+      hold_window_seen_q <= '0;
+    end else begin
+      for (int line = 0; line < NumBuilt; line++) begin
+        if (hold_drop[line] || hold_release[line]) begin
+          hold_q[line] <= 1'b0;
+        end else if (fault_cal_i.retry[line] && !ctrl_rail_calibrate) begin
+          hold_q[line]             <= 1'b1;
+          hold_window_seen_q[line] <= 1'b0;
+        end else if (hold_q[line] && ref_window_start) begin
+          hold_window_seen_q[line] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Issue starts, retries and aborts
   // Only a phase that returns in fine mode to a running rail aborts its
@@ -356,9 +413,9 @@ module mrt_cal
   // its retry count. An attempt is never aborted in CALIBRATE, where the
   // rail waits for its result.
   assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
-      NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q;
+      NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q & ~hold_q;
   assign ctrl_accept = sar_start & ~sar_busy;
-  assign ctrl_retry_accept = fault_cal_i.retry[NumBuilt-1:0] & ~sar_busy & ~sar_start;
+  assign ctrl_retry_accept = retry_launch & ~sar_busy & ~sar_start;
   assign ctrl_abort = {NumPhases{ctrl_rail_on}} & seq_out_i.add & sar_busy[NumPhases-1:0] &
       ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
   assign sar_abort = NumBuilt'(ctrl_abort);
@@ -463,7 +520,7 @@ module mrt_cal
 
   assign cal_fault_o.result_valid = result_valid_q;
   assign cal_fault_o.result_cause = result_cause_q;
-  assign cal_fault_o.aborted = NumLines'(sar_aborted);
+  assign cal_fault_o.aborted = NumLines'(sar_aborted | hold_drop);
   assign cal_fault_o.replica_step = track_step_up || track_step_down;
 
   assign cal_ready_o.ready = phase_ready;

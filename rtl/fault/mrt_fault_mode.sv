@@ -7,6 +7,7 @@ module mrt_fault_mode
     input  logic                                    rst_ni,
     input  logic       [ NumLines-1:0]              result_valid_i,
     input  cause_e     [ NumLines-1:0]              result_cause_i,
+    input  logic       [ NumLines-1:0]              aborted_i,
     input  logic       [NumPhases-1:0]              ready_i,
     input  logic       [NumPhases-1:0]              busy_i,
     input  logic       [NumPhases-1:0]              done_i,
@@ -57,7 +58,8 @@ module mrt_fault_mode
     for (int l = 0; l < NumLines; l++) begin
       retry_d[l]        = attempt_fail[l] && (retries_q[l] < RetryLimit);
       give_up_d[l]      = attempt_fail[l] && (retries_q[l] >= RetryLimit);
-      retries_en[l]     = result_valid_i[l];
+      // A dropped retry or an aborted attempt also starts the count again
+      retries_en[l]     = result_valid_i[l] || aborted_i[l];
       retries_d[l]      = retry_d[l] ? retries_q[l] + 1'b1 : '0;
 
       line_raise_o[l]   = attempt_fail[l];
