@@ -1026,11 +1026,15 @@ Attempt
 Every line calibrates with its own successive-approximation register, all
 lines in parallel. An attempt is:
 
-#. Ring enable and health check. The ring is enabled with the trim at 32.
-   For 256 core cycles, independent of the windows, the count must change at
-   least once every STALL_LIMIT cycles, must step by no more than two in one
-   core cycle, and must end between MIN_COUNT / 16 and MAX_COUNT / 16. The
-   attempt then waits for the next window.
+#. Ring enable and health check. The ring is enabled with the trim at 32,
+   that is ``dl_ring_en_o`` is registered high at an edge R with the trim
+   already at 32. The ring is given 31 cycles to start. The health count is
+   then the difference of the synchronized ring values registered at edges
+   R+31 and R+287, 256 core cycles independent of the windows. Over those
+   cycles the count must change at least once every STALL_LIMIT cycles and
+   must step by no more than two in one core cycle, and it must end between
+   MIN_COUNT / 16 and MAX_COUNT / 16. The attempt then waits for the first
+   window that starts at edge R+290 or later.
 #. Six SAR windows. The trial codes set bits 5 down to 0 in turn, starting
    from 32. A trial keeps its bit when its count is at least TARGET. The
    result k is the largest code whose count reached the target.
