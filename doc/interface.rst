@@ -1392,8 +1392,32 @@ Every line, every phase and each rail cause 9 to 14 has one waiting slot.
 The log takes one waiting slot per cycle, lines 0 to 8 first, then phases 0
 to 7, then rail causes in code order, so causes raised in one cycle are
 logged in that order. A cause raised in cycle t is in the log from cycle t+3
-when it waits alone, and from cycle t+25 at the latest. A cause that finds
-its own slot still waiting is dropped and counted in LOG_STATUS.DROPPED. The
+when it waits alone. It is in the log from cycle t+25 at the latest as long
+as every slot below its own raises at most once in any 23 consecutive
+cycles. A slot below that raises more often can hold it longer. The sources
+keep this spacing as follows:
+
+* A line raises once per failed attempt and once per tracking failure of
+  the replica. These come more than 30 cycles apart on one line, because an
+  attempt spends 32 cycles starting its ring before any check, and tracking
+  runs only after a pass and judges once per window.
+* A phase raises only at the verdict of a fine-mode pulse. Two verdicts of
+  one phase are at least max(MIN_ON, 1) + max(MIN_OFF, 4) + 4 cycles apart,
+  32 cycles with the reset values, so a phase keeps the spacing while MIN_ON
+  + max(MIN_OFF, 4) is at least 19.
+* The rail causes come after every line and phase, so they can delay only
+  rail causes of a higher code. A rail cause is raised when its condition
+  rises, which takes a new sample that clears it and one that sets it again.
+  With error samples at least 12 cycles apart (nominally 16) and
+  current-sense sets at least 27 cycles apart, as ``isns_valid_i`` enforces,
+  over- and undervoltage and overcurrent keep the spacing. The exception is
+  a condition that rises because the rail enters SOFTSTART or REGULATE or
+  its soft-start hold ends, after which one setting sample can raise it
+  again. Over-temperature keeps the spacing while temperature samples are at
+  least 12 cycles apart, which the port does not enforce.
+
+A cause that finds its own slot still waiting is dropped and counted in
+LOG_STATUS.DROPPED. The
 timestamp is the microsecond count of the cycle in which the cause was
 raised. The repeat count of a line entry is its number of failed attempts in
 a row (1 to 4), and of a rail entry 1. LOG_TIME and LOG_ENTRY read 0 while
