@@ -1190,17 +1190,20 @@ Recovery of a degraded phase
 A bad-pulse fallback (see Bad pulses) puts the phase in coarse-only mode and
 starts an attempt on its line in the next cycle. The phase keeps switching
 in coarse-only mode while its ring runs, because a coarse-only phase never
-launches its line. Trial codes are written only between its pulses. The
-attempt reports its own cause, so a line that has stopped fails its health
-check as a stopped ring (cause 1) and one that runs away as a runaway ring
-(cause 2), and the usual retries follow, each held to the second window
-start after its answer (see Causes). A line that runs again within three
-windows (about 31 µs) of its first failed attempt is therefore measured
-afresh by its last retry at least. A pass returns the phase
-to fine mode at a pulse-done, as given under Timing mode. After the third
-failed retry, or a retry dropped by the rail, the phase stays in coarse-only
-mode until the rail is restarted, you calibrate the line through CAL_CTRL, or
-the phase is taken out and recalibrated.
+launches its line. Trial codes are written only between its pulses, because
+no trim may change between a start and its pulse-done. A code held back by a
+pulse past the settling before a window start is measured in the next window
+instead, so each code costs at most one extra window and the attempt cannot
+starve. The attempt reports its own cause, so a line that has stopped fails
+its health check as a stopped ring (cause 1) and one that runs away as a
+runaway ring (cause 2), and the usual retries follow, each held to the
+second window start after its answer (see Causes). A line that runs again
+within three windows (about 31 µs) of its first failed attempt is therefore
+measured afresh by its last retry at least. A pass returns the phase to fine
+mode at a pulse-done, as given under Timing mode. After the third failed
+retry, or a retry dropped by the rail, the phase stays in coarse-only mode
+until the rail is restarted, you calibrate the line through CAL_CTRL, or the
+phase is taken out and recalibrated.
 
 A line that stops for good while its phase runs in fine mode therefore
 leaves these entries in the cause log, in this order:
