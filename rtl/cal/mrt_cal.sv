@@ -382,8 +382,7 @@ module mrt_cal
   // A stopped ring fails its retries in a few microseconds, so immediate
   // retries in operation would give up on an upset shorter than one window.
   // In CALIBRATE the retry starts at once to keep startup inside its budget.
-  assign hold_drop = {NumBuilt{ctrl_rail_halt_entry}} &
-      (hold_q | fault_cal_i.retry[NumBuilt-1:0]);
+  assign hold_drop = {NumBuilt{ctrl_rail_halt_entry}} & (hold_q | fault_cal_i.retry[NumBuilt-1:0]);
   assign hold_release = {NumBuilt{!ctrl_rail_halt_entry}} & hold_q &
       ({NumBuilt{ctrl_rail_calibrate}} | ({NumBuilt{ref_window_start}} & hold_window_seen_q));
   assign retry_launch = hold_release |
