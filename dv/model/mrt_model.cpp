@@ -48,6 +48,11 @@ constexpr int kQuietErrorLsb = 20;
 
 // Cycles either side of a CAL_STATUS read in which BUSY and the ring may differ
 constexpr uint64_t kBusySlack = 4;
+constexpr uint64_t kDoneSlack = 2;
+constexpr size_t kAttemptEndsKept = 64;
+constexpr uint32_t kSourceLine = 0;
+constexpr uint32_t kActionRetry = 1;
+constexpr uint32_t kActionCoarseOnly = 2;
 constexpr uint64_t kRegulateSettle = 40000;
 constexpr int kHeldSamples = 2;
 
@@ -172,9 +177,15 @@ void Model::observe(const PortSample& now) {
       open_[phase].reset();
       pwm_before_[phase] = launch_before_[phase] = enable_before_[phase] = false;
       tap_before_[phase] = 0;
-      phase_fine_[phase] = false;
       bad_run_[phase] = 0;
-      demoted_[phase] = false;
+      coarse_[phase] = true;
+      coarse_since_[phase] = 0;
+      coarse_by_pulses_[phase] = false;
+      attempt_end_[phase] = 0;
+      attempt_ends_[phase].clear();
+      attempt_rise_[phase] = 0;
+      held_launches_[phase].clear();
+      take_out_[phase] = TakeOut::kIn;
     }
     trim_before_.fill(kTrimReset);
     ring_before_.fill(0);
@@ -261,12 +272,24 @@ void Model::observe_phase(const PortSample& now, int phase) {
   if (launch && !launch_before_[phase]) {
     const bool in_pulse = open_[phase].has_value() && open_[phase]->launched && open_[phase]->launch == cycle;
     const bool ringing = bit(now.ring_en, phase);
-    checks_.launch_fine_only.score(in_pulse && !ringing && !demoted_[phase],
+    checks_.launch_fine_only.score(in_pulse && !ringing,
                                    format("phase %d launch in cycle %llu: %s", phase, ull(cycle),
-                                          !in_pulse ? "no pulse at its count edge"
-                                          : ringing ? "ring enabled"
-                                                    : "phase put in coarse-only mode by two bad pulses"));
+                                          !in_pulse ? "no pulse at its count edge" : "ring enabled"));
     ++launches_seen_;
+
+    // A launch in coarse-only mode waits for the next PHASE_STATE read, which
+    // shows whether an attempt passed in between
+    if (in_pulse && coarse_[phase] && open_[phase]->start > coarse_since_[phase]) {
+      held_launches_[phase].push_back({open_[phase]->start, cycle});
+      ++launches_held_;
+
+      // Take fine mode from the launch once an attempt has ended since, so the
+      // trim check runs in a run that never reads PHASE_STATE
+      if (attempt_between(phase, coarse_since_[phase], open_[phase]->start)) {
+        coarse_[phase] = false;
+        coarse_by_pulses_[phase] = false;
+      }
+    }
   }
 
   // New pulse
@@ -279,7 +302,7 @@ void Model::observe_phase(const PortSample& now, int phase) {
     pulse.trim_at_start = now.trim[phase];
     pulse.rise_ps = last_rise_ps_[phase];
     pulse.rise_seen = last_rise_ps_[phase] + static_cast<uint64_t>(kCyclePs) > now.time_ps - static_cast<uint64_t>(kCyclePs);
-    pulse.demoted_at_start = demoted_[phase];
+    pulse.coarse_at_start = coarse_[phase] && coarse_by_pulses_[phase];
     pulse.tap_moved = now.tap[phase] != tap_before_[phase];
     open_[phase] = pulse;
   } else if (now.tap[phase] != tap_before_[phase]) {
@@ -311,13 +334,13 @@ void Model::close_pulse(int phase, uint64_t cycle) {
     const bool missing = !(pulse.eop_samples[1] || pulse.eop_samples[2] || pulse.eop_samples[3] ||
                            pulse.eop_samples[4]);
     bad_run_[phase] = (early || missing) ? bad_run_[phase] + 1 : 0;
-    if (bad_run_[phase] >= kSecondBadPulse && !demoted_[phase]) {
-      demoted_[phase] = true;
+    if (bad_run_[phase] >= kSecondBadPulse) {
+      bad_run_[phase] = 0;
+      enter_coarse(phase, pulse.done(), true);
       progress(format("phase %d: second bad pulse in a row at start %llu, coarse-only expected", phase,
                       ull(pulse.start)));
     }
   }
-  phase_fine_[phase] = pulse.launched;
   if (!pulse.launched) ++coarse_seen_;
   history_[phase].push_back(pulse);
   while (history_[phase].size() > kPulsesKept) history_[phase].pop_front();
@@ -331,17 +354,19 @@ void Model::observe_trims(const PortSample& now) {
     if (!ring && bit(ring_before_[line], 0) && first_attempt_end_ == 0) first_attempt_end_ = cycle;
     if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
       recalibrated_at_[line] = cycle;
-      demoted_[line] = false;
+      attempt_rise_[line] = cycle;
       bad_run_[line] = 0;
+    }
+    if (!ring && bit(ring_before_[line], 0) && line < kNumPhases) {
+      attempt_end_[line] = cycle;
+      attempt_ends_[line].push_back(cycle);
+      if (attempt_ends_[line].size() > kAttemptEndsKept) attempt_ends_[line].pop_front();
     }
     ring_before_[line] = ring ? 1 : 0;
 
-    // A fine-mode phase moves its trim one code at a time. A phase put in
-    // coarse-only mode by two bad pulses is no longer in fine mode, and its
-    // recovery attempt may write the line between its pulses.
+    // A fine-mode phase in rotation moves its trim one code at a time
     const uint32_t trim = now.trim[line];
-    if (trim != trim_before_[line] && line < kNumPhases && phase_fine_[line] && !demoted_[line] &&
-        bit(now.ps_en, line) && !ring) {
+    if (trim != trim_before_[line] && line < kNumPhases && !coarse_[line] && bit(now.ps_en, line) && !ring) {
       const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
       checks_.trim_step.score(std::abs(step) <= 1, format("line %d fine: trim %u -> %u in cycle %llu", line,
                                                           trim_before_[line], trim, ull(cycle)));
@@ -350,10 +375,136 @@ void Model::observe_trims(const PortSample& now) {
   }
 }
 
+// Timing mode
+
+void Model::enter_coarse(int phase, uint64_t cycle, bool by_pulses) {
+  if (!coarse_[phase]) coarse_since_[phase] = cycle;
+  coarse_by_pulses_[phase] = by_pulses || (coarse_[phase] && coarse_by_pulses_[phase]);
+  coarse_[phase] = true;
+}
+
+bool Model::attempt_between(int phase, uint64_t from, uint64_t to) const {
+  for (uint64_t end : attempt_ends_[phase]) {
+    if (end > from && end <= to) return true;
+  }
+  return false;
+}
+
+// A launch held in coarse-only mode is good when a later read shows fine mode
+// and an attempt ended after the phase left fine mode and before the start.
+// A read that shows coarse-only mode fails it, unless an attempt ended or a
+// fallback came after the start, either of which could have cleared fine mode.
+void Model::resolve_launches(int phase, uint64_t edge, bool fine_shown) {
+  auto& held = held_launches_[phase];
+  while (!held.empty() && held.front().launch + kReadWindow < edge) {
+    const HeldLaunch launch = held.front();
+    held.pop_front();
+    const bool passed_before = attempt_between(phase, coarse_since_[phase], launch.start);
+    const bool changed_since = attempt_end_[phase] > launch.start || coarse_since_[phase] > launch.start;
+    const bool good = fine_shown ? passed_before : changed_since;
+    checks_.timing_mode.score(good, format("phase %d launch in cycle %llu (start %llu) in coarse-only mode: "
+                                           "coarse-only since %llu, last attempt ended %llu, %s",
+                                           phase, ull(launch.launch), ull(launch.start), ull(coarse_since_[phase]),
+                                           ull(attempt_end_[phase]),
+                                           edge == 0 ? "no later PHASE_STATE read"
+                                           : fine_shown ? "PHASE_STATE.FINE read 1 later"
+                                                        : "PHASE_STATE.FINE read 0 later"));
+  }
+}
+
+void Model::follow_phase_state(uint64_t edge, uint32_t data) {
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const bool fine = bit(data, 8 + phase);
+    resolve_launches(phase, edge, fine);
+
+    // Fine mode only after an attempt that ended since the phase left it
+    if (fine && coarse_[phase]) {
+      checks_.timing_mode.score(attempt_between(phase, coarse_since_[phase], edge),
+                                format("PHASE_STATE.FINE of phase %d set at edge %llu with no attempt ended since "
+                                       "coarse-only mode began in cycle %llu",
+                                       phase, ull(edge), ull(coarse_since_[phase])));
+      coarse_[phase] = false;
+      coarse_by_pulses_[phase] = false;
+    } else if (!fine && !coarse_[phase]) {
+      enter_coarse(phase, edge > kReadWindow ? edge - kReadWindow : 0, false);
+    }
+  }
+}
+
+// A failed attempt or a give-up of a phase line leaves the phase coarse-only
+void Model::follow_log_entry(uint64_t edge, uint32_t data) {
+  const uint32_t source = data & 3u;
+  const int index = static_cast<int>((data >> 4) & 0xFu);
+  const uint32_t action = (data >> 12) & 7u;
+  if (((data >> 31) & 1u) == 0 || source != kSourceLine || index >= kNumPhases) return;
+  if (action != kActionRetry && action != kActionCoarseOnly) return;
+  if (!coarse_[index]) enter_coarse(index, std::min(attempt_end_[index], edge), false);
+}
+
+// Take-out states
+
+void Model::check_take_out(uint64_t edge, const PortSample& now, const PortSample& before) {
+  const uint64_t cycle = edge - 2;
+  const uint32_t wanted = wanted_before_;
+  wanted_before_ = registers_.live(reg::kPhaseEn) & 0xFF;
+  const bool running = now.ps_en != 0;
+  const bool scored = running && before.ps_en != 0;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const bool want = bit(wanted, phase);
+    const bool seen = bit(now.ps_en, phase);
+    TakeOut& state = take_out_[phase];
+    const bool busy = busy_in(phase, cycle);
+    const bool start = bit(observed_starts(cycle + 1), phase);
+    bool expect_high = false;
+    bool either = false;
+    TakeOut next = state;
+    switch (state) {
+      case TakeOut::kIn:
+        expect_high = want || busy || start;
+        next = want ? TakeOut::kIn : (!running ? TakeOut::kOut : (busy || start) ? TakeOut::kDrain : TakeOut::kOut);
+        break;
+      case TakeOut::kDrain:
+        // The pulse-done strobe is not at the ports, so the drop is taken within
+        // a few cycles of the pulse-done that the pulse timing gives
+        if (want) {
+          expect_high = true;
+          next = TakeOut::kIn;
+        } else if (!running) {
+          next = TakeOut::kOut;
+        } else if (busy_in(phase, cycle + kDoneSlack)) {
+          expect_high = true;
+        } else if (busy_in(phase, cycle > kDoneSlack ? cycle - kDoneSlack : 0)) {
+          either = true;
+          if (!seen) next = TakeOut::kOut;
+        } else {
+          next = TakeOut::kOut;
+        }
+        break;
+      case TakeOut::kOut:
+        // A phase in fine mode waits for its line to be ready, which the ports
+        // do not show, so its return is taken from ps_en
+        either = want;
+        if (want && seen) next = TakeOut::kIn;
+        break;
+    }
+    if (scored && !either && seen != expect_high) {
+      checks_.parameters.score(false, format("cycle %llu: phase %d ps_en %d, take-out state %d expects %d (PHASE_EN "
+                                             "%02x, busy %d, start %d)",
+                                             ull(cycle + 1), phase, seen, static_cast<int>(state), expect_high,
+                                             wanted, busy, start));
+    } else if (scored) {
+      checks_.parameters.score(true, "");
+    }
+    if (!scored && running && seen) next = TakeOut::kIn;
+    state = next;
+  }
+}
+
 // Lagged step
 
 void Model::reset_state() {
   registers_.reset();
+  wanted_before_ = registers_.live(reg::kPhaseEn) & 0xFF;
   loop_.reset();
   rail_ = RailState::kOff;
   rail_since_ = 0;
@@ -425,12 +576,7 @@ void Model::step(uint64_t edge) {
                                     bit(now->ring_en, kNumLines - 1), now->trim[kNumLines - 1]));
   }
   const PortSample* before = sample(edge - 1);
-  if (!options_.enable_shedding && now->ps_en != 0 && before != nullptr && before->ps_en != 0) {
-    const uint32_t mask = registers_.live(reg::kPhaseEn) & 0xFF;
-    checks_.parameters.score(now->ps_en == mask, format("cycle %llu: ps_en %02x with PHASE_EN %02x in a build without "
-                                                        "shedding",
-                                                        ull(edge - 1), now->ps_en, mask));
-  }
+  if (!options_.enable_shedding && before != nullptr) check_take_out(edge, *now, *before);
 
   // Histories of cycle t = edge - 1, before this edge's updates
   ref_history_.record(cycle, now->dac_code);
@@ -571,6 +717,17 @@ int Model::flops_set(uint64_t cycle) const {
   return count;
 }
 
+// Phases that stay in rotation past cycle n. A phase taken out with no pulse
+// leaves at edge n+1, so it is masked in cycle n while its ps_en is still high.
+// The shed mark is not at the ports, so an idle phase whose ps_en drops at
+// edge n+1 is taken as unwanted in cycle n. A drop of every ps_en is the rail
+// stopping, which does not mask a pick.
+uint32_t Model::staying_in(uint64_t cycle) const {
+  const PortSample* next = sample(cycle + 2);
+  if (next == nullptr || next->ps_en == 0) return 0xFF;
+  return next->ps_en;
+}
+
 void Model::sequence(uint64_t edge, bool trigger) {
   const uint64_t cycle = edge;
   const PortSample* enables = sample(cycle + 1);
@@ -581,8 +738,9 @@ void Model::sequence(uint64_t edge, bool trigger) {
   // Pickable phases of this cycle; line readiness plays no part
   uint32_t pickable = 0;
   const uint32_t over_limit = sense_.over_limit_before(cycle);
+  const uint32_t kept = staying_in(cycle);
   for (int phase = 0; phase < kNumPhases; ++phase) {
-    const bool enabled = enables != nullptr && bit(enables->ps_en, phase);
+    const bool enabled = enables != nullptr && bit(enables->ps_en & kept, phase);
     const bool free =
         !busy_in(phase, cycle - 1) && !bit(last_picks_, phase) && cycle + 2 >= earliest_start(phase, cycle + 1);
     if (enabled && !bit(over_limit, phase) && free) pickable |= 1u << phase;
@@ -942,7 +1100,12 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
                                     vin, vin_avg_));
     return;
   }
+  if (address == reg::kPhaseState) {
+    follow_phase_state(edge, data);
+    return;
+  }
   if (address == reg::kLogEntry) {
+    follow_log_entry(edge, data);
     const bool valid = (data >> 31) & 1u;
     if (!valid) checks_.cause_log.score(data == 0, format("LOG_ENTRY %08x at edge %llu without VALID", data, ull(edge)));
     return;
@@ -1262,9 +1425,10 @@ void Model::score_pulse(const SeenPulse& pulse) {
                                format("phase %d start %llu: launch high %d cycles", phase, ull(start),
                                       pulse.launch_cycles));
   }
-  if (pulse.demoted_at_start) {
-    checks_.bad_pulse_mode.score(!pulse.fine, format("phase %d start %llu launched after two bad pulses", phase,
-                                                     ull(start)));
+  if (pulse.coarse_at_start && !attempt_between(phase, coarse_since_[phase], start)) {
+    checks_.bad_pulse_mode.score(!pulse.fine, format("phase %d start %llu launched after two bad pulses with no "
+                                                     "attempt ended since",
+                                                     phase, ull(start)));
   }
 
   // Measured width against the line, where the bench gives its timing
@@ -1301,6 +1465,23 @@ void Model::score_pulse(const SeenPulse& pulse) {
 
 int Model::report(std::ostream& out) {
   resolve_spacing(0, true);
+
+  // Launches with no later PHASE_STATE read are judged on the attempts alone
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    launches_unread_ += held_launches_[phase].size();
+    while (!held_launches_[phase].empty()) {
+      const HeldLaunch launch = held_launches_[phase].front();
+      held_launches_[phase].pop_front();
+      checks_.timing_mode.score(attempt_between(phase, coarse_since_[phase], launch.start),
+                                format("phase %d launch in cycle %llu in coarse-only mode with no attempt ended since "
+                                       "cycle %llu and no later PHASE_STATE read",
+                                       phase, ull(launch.launch), ull(coarse_since_[phase])));
+    }
+  }
+  if (launches_held_ > 0) {
+    out << "reference model: " << launches_held_ << " launches in coarse-only mode held for a PHASE_STATE read, "
+        << launches_unread_ << " of them judged without one\n";
+  }
   out << "reference model: " << edges_stepped_ << " edges stepped, " << pulses_scored_ << " pulses scored, "
       << "largest sample-to-PWM latency " << max_latency_ << " cycles\n";
   out << "reference model: the last " << options_.lookahead << " edges before the report are not stepped\n";
@@ -1328,7 +1509,8 @@ int Model::report(std::ostream& out) {
                         &checks_.ton_status,    &checks_.pulse_tap,       &checks_.pulse_bound,
                         &checks_.launch_shape,  &checks_.launch_fine_only, &checks_.min_off,
                         &checks_.trim_handoff,  &checks_.trim_step,       &checks_.stage_cut,
-                        &checks_.pwm_width,     &checks_.bad_pulse_mode,  &checks_.sar_bracket,
+                        &checks_.pwm_width,     &checks_.bad_pulse_mode,  &checks_.timing_mode,
+                        &checks_.sar_bracket,
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
                         &checks_.shed_decision};

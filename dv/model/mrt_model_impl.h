@@ -49,7 +49,7 @@ struct SeenPulse {
   bool closed = false;
   uint64_t close_cycle = 0;
   bool scored = false;
-  bool demoted_at_start = false;
+  bool coarse_at_start = false;
   bool tap_moved = false;
 
   uint64_t done() const { return start + static_cast<uint64_t>(count < 0 ? 0 : count) + kVerdictEdges; }
@@ -101,6 +101,7 @@ class Model : public ReferenceModel {
     Check stage_cut{"stage_cut"};
     Check pwm_width{"pwm_width"};
     Check bad_pulse_mode{"bad_pulse_mode"};
+    Check timing_mode{"timing_mode"};
     Check sar_bracket{"sar_bracket"};
     Check tap_hold{"tap_hold"};
     Check ref_status{"ref_status"};
@@ -139,9 +140,34 @@ class Model : public ReferenceModel {
   std::array<int, kNumPhases> rises_since_open_{};
   std::array<uint32_t, kNumLines> trim_before_{};
   std::array<uint32_t, kNumLines> ring_before_{};
-  std::array<bool, kNumPhases> phase_fine_{};
   std::array<int, kNumPhases> bad_run_{};
-  std::array<bool, kNumPhases> demoted_{};
+
+  // Timing mode as the specification sets it, with passes and failures of an
+  // attempt followed from PHASE_STATE.FINE reads and the cause log
+  struct HeldLaunch {
+    uint64_t start = 0;
+    uint64_t launch = 0;
+  };
+  std::array<bool, kNumPhases> coarse_{};
+  std::array<uint64_t, kNumPhases> coarse_since_{};
+  std::array<bool, kNumPhases> coarse_by_pulses_{};
+  std::array<uint64_t, kNumPhases> attempt_end_{};
+  std::array<std::deque<uint64_t>, kNumPhases> attempt_ends_{};
+  std::array<uint64_t, kNumPhases> attempt_rise_{};
+  std::array<std::deque<HeldLaunch>, kNumPhases> held_launches_{};
+  uint64_t launches_held_ = 0;
+  uint64_t launches_unread_ = 0;
+  void enter_coarse(int phase, uint64_t cycle, bool by_pulses);
+  bool attempt_between(int phase, uint64_t from, uint64_t to) const;
+  void resolve_launches(int phase, uint64_t edge, bool fine_shown);
+  void follow_phase_state(uint64_t edge, uint32_t data);
+  void follow_log_entry(uint64_t edge, uint32_t data);
+
+  // Take-out states of the sequencer; RECAL and OUT look the same at the ports
+  enum class TakeOut { kIn, kDrain, kOut };
+  std::array<TakeOut, kNumPhases> take_out_{};
+  uint32_t wanted_before_ = 0xFF;
+  void check_take_out(uint64_t edge, const PortSample& now, const PortSample& before);
   std::array<uint64_t, kNumPhases> recalibrated_at_{};
   uint64_t first_attempt_end_ = 0;
   void observe(const PortSample& sample);
@@ -219,6 +245,7 @@ class Model : public ReferenceModel {
   std::deque<bool> trigger_history_;
   void sequence(uint64_t edge, bool trigger);
   uint32_t observed_starts(uint64_t cycle) const;
+  uint32_t staying_in(uint64_t cycle) const;
   bool busy_in(int phase, uint64_t cycle) const;
   uint64_t earliest_start(int phase, uint64_t cycle) const;
   int flops_set(uint64_t cycle) const;
