@@ -49,17 +49,15 @@ void PulseMonitor::on_pwm(int phase, bool rising, uint64_t time_ps, uint64_t edg
     record.done_edge = edge + kPulseDoneEdges;
     record.done_known = true;
   }
-  // A launched pulse that ends on the clock had no end of pulse in time (or
-  // one before its launch), and the second in a row puts the phase in
-  // coarse-only mode
-  if (record.launched) bad_run_[phase] = record.fall_on_clock ? bad_run_[phase] + 1 : 0;
-  fine_[phase] = record.launched && bad_run_[phase] < kBadRunToCoarse;
   open_[phase] = -1;
 }
 
 void PulseMonitor::on_launch(int phase, bool rising, uint64_t edge, int tap, int trim) {
   if (!rising) return;
   if (ring_on_[phase]) ++launch_while_ring_;
+
+  // Take fine mode from a launch once an attempt has ended since coarse-only mode began
+  if (attempt_end_[phase] > coarse_since_[phase]) fine_[phase] = true;
   const int index = open_[phase] >= 0 ? open_[phase] : last_[phase];
   if (index < 0) return;
   PulseRecord& record = pulses_[index];
@@ -72,6 +70,7 @@ void PulseMonitor::on_launch(int phase, bool rising, uint64_t edge, int tap, int
 }
 
 void PulseMonitor::on_ring_enable(int line, bool enable) {
+  if (!enable && ring_on_[line] && line < kNumPhases) attempt_end_[line] = ++mode_events_;
   ring_on_[line] = enable;
   if (enable) ring_since_pulse_[line] = true;
 }
@@ -130,7 +129,48 @@ void PulseMonitor::finish_idle(uint64_t now_ps) {
   for (int phase = 0; phase < kNumPhases; ++phase) close_idle(phase, now_ps);
 }
 
+void PulseMonitor::show_fine(uint32_t fine) {
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const bool shown = (fine >> phase) & 1u;
+    if (!shown && fine_[phase]) coarse_since_[phase] = ++mode_events_;
+    fine_[phase] = shown;
+  }
+}
+
+// Bad-pulse verdict from the end-of-pulse input around the launch, as the
+// specification samples it. The second bad pulse in a row leaves fine mode.
+void PulseMonitor::judge_pulses(const PortSample& sample) {
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    auto& recent = eop_recent_[phase];
+    const bool eop = (sample.eop >> phase) & 1u;
+    const bool launch = (sample.launch >> phase) & 1u;
+    if (verdict_due_[phase]) {
+      verdict_due_[phase] = false;
+      const bool missing = !(eop_seen_[phase] || eop);
+      const bool cut = !((sample.ps_en >> phase) & 1u);
+      if (!cut) bad_run_[phase] = (eop_early_[phase] || missing) ? bad_run_[phase] + 1 : 0;
+      if (bad_run_[phase] >= kBadRunToCoarse) {
+        bad_run_[phase] = 0;
+        fine_[phase] = false;
+        coarse_since_[phase] = ++mode_events_;
+      }
+    }
+    recent[0] = recent[1];
+    recent[1] = recent[2];
+    recent[2] = recent[3];
+    recent[3] = eop;
+    if (launch && !launch_before_[phase]) {
+      verdict_due_[phase] = true;
+      eop_early_[phase] = recent[0];
+      eop_seen_[phase] = recent[1] || recent[2] || recent[3];
+    }
+    launch_before_[phase] = launch;
+  }
+}
+
 void PulseMonitor::on_edge(const PortSample& sample) {
+  judge_pulses(sample);
+
   // An enabled stage holds its low side on, so it must take its turn while the others switch
   const uint64_t rotation = 2 * static_cast<uint64_t>(__builtin_popcount(sample.ps_en));
   for (int phase = 0; phase < kNumPhases; ++phase) {

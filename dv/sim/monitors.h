@@ -73,6 +73,7 @@ class PulseMonitor {
   uint64_t first_disabled_stage_ps() const { return first_disabled_stage_ps_; }
   uint64_t launch_while_ring() const { return launch_while_ring_; }
   bool phase_fine(int phase) const { return fine_[phase]; }
+  void show_fine(uint32_t fine);
 
  private:
   static constexpr size_t kMissLimit = 20;
@@ -82,6 +83,15 @@ class PulseMonitor {
   std::array<int, kNumPhases> last_{-1, -1, -1, -1, -1, -1, -1, -1};
   std::array<bool, kNumPhases> fine_{};
   std::array<int, kNumPhases> bad_run_{};
+  std::array<std::array<bool, 4>, kNumPhases> eop_recent_{};
+  std::array<bool, kNumPhases> launch_before_{};
+  std::array<bool, kNumPhases> verdict_due_{};
+  std::array<bool, kNumPhases> eop_early_{};
+  std::array<bool, kNumPhases> eop_seen_{};
+  std::array<uint64_t, kNumPhases> attempt_end_{};
+  std::array<uint64_t, kNumPhases> coarse_since_{};
+  uint64_t mode_events_ = 0;
+  void judge_pulses(const PortSample& sample);
   std::array<bool, kNumLines> ring_on_{};
   std::array<bool, kNumLines> ring_since_pulse_{};
   std::vector<TrimChange> trim_changes_;

@@ -289,8 +289,9 @@ void Session::apply_timed_settings() {
 
 void Session::poll() {
   uint32_t word = 0;
-  if (read("PHASE_STATE", word) && (phase_states_.empty() || phase_states_.back().word != word)) {
-    phase_states_.push_back({bench_->now_ps(), word});
+  if (read("PHASE_STATE", word)) {
+    bench_->pulses().show_fine(field_of("PHASE_STATE", "FINE", word));
+    if (phase_states_.empty() || phase_states_.back().word != word) phase_states_.push_back({bench_->now_ps(), word});
   }
   if (read("CAL_RESULT", word) && (cal_results_.empty() || cal_results_.back().word != word)) {
     cal_results_.push_back({bench_->now_ps(), word});
