@@ -40,6 +40,9 @@ constexpr uint64_t kWindowEdges = 4096 + 64;
 constexpr uint64_t kAttemptWindows = 9;
 constexpr uint64_t kMinAttemptEdges = kAttemptWindows * kWindowEdges;
 
+// The answer to a failure comes a few cycles after the ring stops
+constexpr uint64_t kAnswerSlackEdges = 32;
+
 // A cause stamp is the microsecond of the cycle that raised it
 constexpr uint64_t kStampSlackPs = 2 * kPsPerUs;
 
@@ -754,7 +757,8 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
     }
   }
   if (!transient && !gave_up) misses.push_back("a permanent stop did not end in a give-up");
-  if (line_entries.empty() && !transient) misses.push_back("no attempt failed on the stopped line");
+  if (transient && gave_up) misses.push_back("the line gave up although it ran again");
+  if (line_entries.empty() && !fault.clear_at_ring) misses.push_back("no attempt failed on the stopped line");
   session_.report().check(name + " cause log", misses.empty(),
                           format("phase%s; line%s", listed.c_str(), line_listed.empty() ? " none" : line_listed.c_str()),
                           misses);
@@ -772,6 +776,39 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
     misses.push_back("no attempt started on the line after the fallback");
   } else if (edge_ps(ring_start) - fallback_ps > kStampSlackPs) {
     misses.push_back(format("attempt started %.3f us after the fallback", ps_to_us(edge_ps(ring_start) - fallback_ps)));
+  }
+
+  // Check the spacing of the background attempts: outside CALIBRATE a retry
+  // starts at the second window start after the answer to the failure
+  std::string spacing;
+  uint64_t first_end = 0;
+  uint64_t last_start = ring_start;
+  if (ring_start != 0) {
+    uint64_t end_edge = 0;
+    for (const auto& change : ports_.ring(phase)) {
+      if (change.edge < ring_start) continue;
+      if (!change.high) {
+        end_edge = change.edge;
+        if (first_end == 0) first_end = change.edge;
+        continue;
+      }
+      if (end_edge == 0) continue;
+      const uint64_t apart = change.edge - end_edge;
+      spacing += format(" %llu", static_cast<unsigned long long>(apart));
+      if (apart + kAnswerSlackEdges < kWindowEdges || apart > 2 * kWindowEdges + kAnswerSlackEdges) {
+        misses.push_back(format("retry at %.3f us started %llu cycles after the attempt before it ended, expected %llu to "
+                                "%llu",
+                                ps_to_us(edge_ps(change.edge)), static_cast<unsigned long long>(apart),
+                                static_cast<unsigned long long>(kWindowEdges - kAnswerSlackEdges),
+                                static_cast<unsigned long long>(2 * kWindowEdges + kAnswerSlackEdges)));
+      }
+      last_start = change.edge;
+      end_edge = 0;
+    }
+  }
+  if (gave_up && first_end != 0 && last_start - first_end + kAnswerSlackEdges < 3 * kWindowEdges) {
+    misses.push_back(format("three retries within %llu cycles of the first failure, at least three windows expected",
+                            static_cast<unsigned long long>(last_start - first_end)));
   }
 
   // Keeps switching coarse-only through the attempt and after, up to any software start
@@ -794,7 +831,8 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
   // Outcome: a give-up keeps coarse-only, a pass returns to fine mode
   std::string outcome;
   if (gave_up) {
-    outcome = format("gave up at %.3f us", ps_to_us(gave_up_ps));
+    outcome = format("gave up at %.3f us, %.1f us after the fallback", ps_to_us(gave_up_ps),
+                     ps_to_us(gave_up_ps - fallback_ps));
     if (fine_back != 0) misses.push_back(format("fine pulse at %.3f us after the give-up", ps_to_us(fine_back)));
     coarse_at_end_[phase] = true;
   } else if (transient) {
@@ -808,8 +846,10 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
     }
   }
   session_.report().check(name + " background attempt", misses.empty(),
-                          format("attempt from %.3f us, widest gap between pulses %.3f us, %s",
-                                 ring_start ? ps_to_us(edge_ps(ring_start)) : -1.0, gap * 1e-6, outcome.c_str()),
+                          format("attempt from %.3f us, cycles from each failure to its retry%s, widest gap between "
+                                 "pulses %.3f us, %s",
+                                 ring_start ? ps_to_us(edge_ps(ring_start)) : -1.0,
+                                 spacing.empty() ? " none" : spacing.c_str(), gap * 1e-6, outcome.c_str()),
                           misses);
 }
 

@@ -25,6 +25,11 @@ constexpr uint64_t kStepAfterPs = 300 * kPsPerUs;
 constexpr uint64_t kShareSpanPs = 100 * kPsPerUs;
 constexpr uint64_t kDriftTailPs = 200 * kPsPerUs;
 constexpr uint64_t kFaultTailPs = 500 * kPsPerUs;
+
+// A measurement window and its gap, and the slack of a give-up after the
+// fallback: four stopped-ring attempts of a health check each, and the poll
+constexpr uint64_t kRetryWindowPs = (4096 + 64) * kClockPeriodPs;
+constexpr uint64_t kGiveUpSlackPs = 4 * (256 + 64) * kClockPeriodPs + 2 * kPsPerUs;
 constexpr uint64_t kRecoveredHoldPs = 10 * kPsPerUs;
 constexpr int kFallbackPeriods = 3;
 constexpr double kFaultRailLimitV = 20e-3;
@@ -564,6 +569,18 @@ int run_fault(const SimOptions& options) {
               if (!stopped) misses.push_back("no ring-stopped cause logged for the line after the fallback");
               if (!gave_up || gave_up->cause != kCauseRingStopped) {
                 misses.push_back("the line did not give up as a stopped ring");
+              }
+
+              // Outside CALIBRATE each of the three retries waits one to two windows
+              if (gave_up && gave_up->seen_ps > seen) {
+                const uint64_t after = gave_up->seen_ps - seen;
+                const uint64_t least = 3 * kRetryWindowPs;
+                const uint64_t most = 6 * kRetryWindowPs + kGiveUpSlackPs;
+                if (after < least || after > most) {
+                  misses.push_back(format("gave up %.2f us after the fallback, expected %.2f to %.2f us",
+                                          ps_to_us(after), ps_to_us(least), ps_to_us(most)));
+                }
+                report.out() << format("%s: gave up %.2f us after the fallback\n", name.c_str(), ps_to_us(after));
               }
               if (first_fine_pulse(session, line, seen) != 0) {
                 misses.push_back("the phase switched in fine mode again on the stopped line");
