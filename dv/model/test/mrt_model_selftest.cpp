@@ -244,6 +244,34 @@ int run_trace(uint32_t id_seen) {
   return misses;
 }
 
+// An attempt on line 0, then a launch of phase 0 and a PHASE_STATE read
+// showing FINE as given; returns the report
+std::string run_mode_trace(uint32_t fine_bits) {
+  auto model = mrt::make_reference_model(mrt::ModelOptions{});
+  mrt::PortSample sample;
+  for (uint64_t edge = 1; edge <= 140; ++edge) {
+    sample = mrt::PortSample{};
+    sample.cycle = edge;
+    sample.time_ps = edge * 2500;
+    sample.rst_n = edge > 5;
+    sample.trim.fill(32);
+    sample.ring_en = edge >= 20 && edge < 40 ? 1u : 0u;
+    sample.pwm = edge >= 70 && edge < 90 ? 1u : 0u;
+    sample.launch = edge >= 80 && edge < 82 ? 1u : 0u;
+    if (edge >= 110 && edge <= 112) {
+      sample.psel = true;
+      sample.penable = edge >= 111;
+      sample.paddr = mrt::reg::kPhaseState;
+      sample.pready = edge == 112;
+      sample.prdata = edge == 112 ? fine_bits << 8 : 0;
+    }
+    model->on_edge(sample);
+  }
+  std::ostringstream text;
+  model->report(text);
+  return text.str();
+}
+
 }  // namespace
 
 int main() {
@@ -262,6 +290,11 @@ int main() {
   std::printf("model self-test: quiet trace\n");
   expect(run_trace(mrt::reg::kIdValue) == 0, "a quiet trace with a good ID read has no miss");
   expect(run_trace(0x12345678) > 0, "a wrong ID read is a miss");
+  std::printf("model self-test: timing mode\n");
+  expect(run_mode_trace(0).find("FAIL timing_mode") != std::string::npos,
+         "a launch that a later read shows in coarse-only mode is a miss");
+  expect(run_mode_trace(1).find("PASS timing_mode") != std::string::npos,
+         "a launch after an attempt, with fine mode read later, is no miss");
   std::printf("%d passed, %d failed\n", passes, failures);
   std::printf(failures == 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
