@@ -783,10 +783,12 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
   std::string spacing;
   uint64_t first_end = 0;
   uint64_t last_start = ring_start;
+  const uint64_t software = software_start(phase, fallback_ps);
   if (ring_start != 0) {
     uint64_t end_edge = 0;
     for (const auto& change : ports_.ring(phase)) {
       if (change.edge < ring_start) continue;
+      if (software != 0 && edge_ps(change.edge) >= software) break;
       if (!change.high) {
         end_edge = change.edge;
         if (first_end == 0) first_end = change.edge;
@@ -812,7 +814,6 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
   }
 
   // Keeps switching coarse-only through the attempt and after, up to any software start
-  const uint64_t software = software_start(phase, fallback_ps);
   const uint64_t limit = software ? software : end_ps;
   const uint64_t passed_ps = attempt_pass(phase, fallback_ps);
   uint64_t fine_back = 0;
