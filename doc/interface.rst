@@ -534,8 +534,9 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - PHASE_STATE
      - RO
      - ACTIVE (7:0), FINE (15:8), READY (23:16), CALIBRATING (31:24)
-     - 0
-     - ACTIVE is IN or DRAIN
+     - 0, 0, 0xFF, 0
+     - ACTIVE is IN or DRAIN. READY is each phase line's ready flag (see
+       Trim hand-off), high from reset because an idle line is ready
    * - 0x1C0 + 4n
      - TEL_PHASE[n]
      - RO
@@ -1025,11 +1026,15 @@ Attempt
 Every line calibrates with its own successive-approximation register, all
 lines in parallel. An attempt is:
 
-#. Ring enable and health check. The ring is enabled with the trim at 32.
-   For 256 core cycles, independent of the windows, the count must change at
-   least once every STALL_LIMIT cycles, must step by no more than two in one
-   core cycle, and must end between MIN_COUNT / 16 and MAX_COUNT / 16. The
-   attempt then waits for the next window.
+#. Ring enable and health check. The ring is enabled with the trim at 32,
+   that is ``dl_ring_en_o`` is registered high at an edge R with the trim
+   already at 32. The ring is given 31 cycles to start. The health count is
+   then the difference of the synchronized ring values registered at edges
+   R+31 and R+287, 256 core cycles independent of the windows. Over those
+   cycles the count must change at least once every STALL_LIMIT cycles and
+   must step by no more than two in one core cycle, and it must end between
+   MIN_COUNT / 16 and MAX_COUNT / 16. The attempt then waits for the first
+   window that starts at edge R+290 or later.
 #. Six SAR windows. The trial codes set bits 5 down to 0 in turn, starting
    from 32. A trial keeps its bit when its count is at least TARGET. The
    result k is the largest code whose count reached the target.
@@ -1082,13 +1087,30 @@ detection:
        or at 0 or 63
 
 A failed attempt is answered by the fault manager with retry or give-up
-within 8 cycles. A retry starts a new attempt at once, and a stopped or
-runaway ring therefore uses up its retries within a few microseconds. After
-three retries (four failed attempts in a row) the line gives up, and its
-retry count starts again from 0 for a later attempt: a phase line stays in
-coarse-only mode until it next passes, and the replica freezes tracking.
-While a failed attempt waits for its answer the line takes no new start, so
-the retry count is never reset behind the fault manager.
+within 8 cycles. After three retries (four failed attempts in a row) the line
+gives up, and its retry count starts again from 0 for a later attempt: a
+phase line stays in coarse-only mode until it next passes, and the replica
+freezes tracking. While a failed attempt waits for its answer, and while its
+retry is held, the line takes no new start, so the retry count is never reset
+behind the fault manager.
+
+When a retry starts depends on the rail state in the cycle of the answer:
+
+* In CALIBRATE the retry starts its attempt at once, so a stopped or runaway
+  ring at startup uses up its retries within 50 µs.
+* In every other rail state the retry is held, and its attempt starts at the
+  second window start after the answer. A window start in the cycle of the
+  answer does not count. A held retry therefore starts more than one window
+  and at most two windows (4,160 to 8,320 cycles) after its answer, and the
+  three retries of a line span at least three windows (about 31 µs). A held
+  retry starts at once if the rail enters CALIBRATE first.
+
+CAL_STATUS.BUSY shows a line with a held retry as not busy. The rail entering
+OFF, FAULT_OFF, HICCUP_WAIT or LATCHED from another state drops a held retry,
+and also a retry answered in the cycle of that entry. No attempt starts, the
+line's retry count starts again from 0 and GAVE_UP stays clear, so a phase
+line stays in coarse-only mode until its next pass. An attempt that is
+already running when the rail stops is not dropped and finishes.
 
 Drift during an attempt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1121,8 +1143,9 @@ Attempt starts
 ~~~~~~~~~~~~~~
 
 An attempt starts on a line for any of the reasons below. A start that finds
-the line calibrating, or waiting for the answer to a failed attempt, has no
-effect, and the attempt in progress continues with its retry count.
+the line calibrating, waiting for the answer to a failed attempt or holding a
+retry has no effect, and the attempt in progress or the held retry continues
+with its retry count.
 
 .. list-table::
    :header-rows: 1
@@ -1142,7 +1165,9 @@ effect, and the attempt in progress continues with its retry count.
      - The fault manager's recovery strobe at a bad-pulse fallback (see
        Recovery of a degraded phase).
    * - Retry
-     - The fault manager's answer to a failed attempt.
+     - The fault manager's answer to a failed attempt, at once in CALIBRATE
+       and otherwise at the second window start after the answer (see
+       Causes).
 
 A phase is *in rotation* while it is active (see Phase sequencer). A line
 that gave up is calibrated again when its phase is next taken out.
@@ -1165,14 +1190,20 @@ Recovery of a degraded phase
 A bad-pulse fallback (see Bad pulses) puts the phase in coarse-only mode and
 starts an attempt on its line in the next cycle. The phase keeps switching
 in coarse-only mode while its ring runs, because a coarse-only phase never
-launches its line. Trial codes are written only between its pulses. The
-attempt reports its own cause, so a line that has stopped fails its health
-check as a stopped ring (cause 1) and one that runs away as a runaway ring
-(cause 2), and the usual retries follow. A pass returns the phase to fine
+launches its line. Trial codes are written only between its pulses, because
+no trim may change between a start and its pulse-done. A code held back by a
+pulse past the settling before a window start is measured in the next window
+instead, so each code costs at most one extra window and the attempt cannot
+starve. The attempt reports its own cause, so a line that has stopped fails
+its health check as a stopped ring (cause 1) and one that runs away as a
+runaway ring (cause 2), and the usual retries follow, each held to the
+second window start after its answer (see Causes). A line that runs again
+within three windows (about 31 µs) of its first failed attempt is therefore
+measured afresh by its last retry at least. A pass returns the phase to fine
 mode at a pulse-done, as given under Timing mode. After the third failed
-retry the phase stays in coarse-only mode until the rail is restarted, you
-calibrate the line through CAL_CTRL, or the phase is taken out and
-recalibrated.
+retry, or a retry dropped by the rail, the phase stays in coarse-only mode
+until the rail is restarted, you calibrate the line through CAL_CTRL, or the
+phase is taken out and recalibrated.
 
 A line that stops for good while its phase runs in fine mode therefore
 leaves these entries in the cause log, in this order:
@@ -1278,9 +1309,10 @@ START write.
 
 CAL_STATUS.BUSY shows the lines with an attempt in progress, and
 CAL_STATUS.DONE is high when no line is busy and at least one line has passed
-or given up. BUSY is low in the few cycles between a failed attempt and its
-retry, so DONE can be high there too, and you should read CAL_TABLE to see
-whether a line has finished. STATUS.CAL_DONE shows instead that the startup
+or given up. BUSY is low between a failed attempt and the start of its retry,
+for a few cycles in CALIBRATE and for up to two windows while the retry is
+held, so DONE can be high there too. Read CAL_TABLE to see whether a line has
+finished. STATUS.CAL_DONE shows instead that the startup
 calibration of the rail has ended, which releases soft-start.
 
 Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
@@ -1363,8 +1395,32 @@ Every line, every phase and each rail cause 9 to 14 has one waiting slot.
 The log takes one waiting slot per cycle, lines 0 to 8 first, then phases 0
 to 7, then rail causes in code order, so causes raised in one cycle are
 logged in that order. A cause raised in cycle t is in the log from cycle t+3
-when it waits alone, and from cycle t+25 at the latest. A cause that finds
-its own slot still waiting is dropped and counted in LOG_STATUS.DROPPED. The
+when it waits alone. It is in the log from cycle t+25 at the latest as long
+as every slot below its own raises at most once in any 23 consecutive
+cycles. A slot below that raises more often can hold it longer. The sources
+keep this spacing as follows:
+
+* A line raises once per failed attempt and once per tracking failure of
+  the replica. These come more than 30 cycles apart on one line, because an
+  attempt spends 32 cycles starting its ring before any check, and tracking
+  runs only after a pass and judges once per window.
+* A phase raises only at the verdict of a fine-mode pulse. Two verdicts of
+  one phase are at least max(MIN_ON, 1) + max(MIN_OFF, 4) + 4 cycles apart,
+  32 cycles with the reset values, so a phase keeps the spacing while MIN_ON
+  + max(MIN_OFF, 4) is at least 19.
+* The rail causes come after every line and phase, so they can delay only
+  rail causes of a higher code. A rail cause is raised when its condition
+  rises, which takes a new sample that clears it and one that sets it again.
+  With error samples at least 12 cycles apart (nominally 16) and
+  current-sense sets at least 27 cycles apart, as ``isns_valid_i`` enforces,
+  over- and undervoltage and overcurrent keep the spacing. The exception is
+  a condition that rises because the rail enters SOFTSTART or REGULATE or
+  its soft-start hold ends, after which one setting sample can raise it
+  again. Over-temperature keeps the spacing while temperature samples are at
+  least 12 cycles apart, which the port does not enforce.
+
+A cause that finds its own slot still waiting is dropped and counted in
+LOG_STATUS.DROPPED. The
 timestamp is the microsecond count of the cycle in which the cause was
 raised. The repeat count of a line entry is its number of failed attempts in
 a row (1 to 4), and of a rail entry 1. LOG_TIME and LOG_ENTRY read 0 while
@@ -1442,8 +1498,14 @@ Requests that meet
    * - A queued delta and a pulse start on one phase
      - The start wins and the delta waits for the next pulse-done.
    * - CAL_CTRL.START, a recovery or a take-out recalibration on a line
-       already calibrating or waiting for the answer to a failed attempt
+       already calibrating, waiting for the answer to a failed attempt or
+       holding a retry
      - The line's attempt, or its retry, continues with its retry count.
+   * - A retry answer and a window start
+     - The window start is not counted towards the held retry.
+   * - The rail entering OFF or a fault state, and a retry answer or a held
+       retry
+     - The retry is dropped and the line's retry count starts again from 0.
    * - An add strobe and the result of the phase's attempt
      - The result stands and the attempt is not aborted.
    * - An add strobe and a waiting take-out recalibration
