@@ -757,7 +757,6 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
     }
   }
   if (!transient && !gave_up) misses.push_back("a permanent stop did not end in a give-up");
-  if (transient && gave_up) misses.push_back("the line gave up although it ran again");
   if (line_entries.empty() && !fault.clear_at_ring) misses.push_back("no attempt failed on the stopped line");
   session_.report().check(name + " cause log", misses.empty(),
                           format("phase%s; line%s", listed.c_str(), line_listed.empty() ? " none" : line_listed.c_str()),
@@ -807,6 +806,13 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
       last_start = change.edge;
       end_edge = 0;
     }
+  }
+
+  // A stop that ends before the last retry starts must not end in a give-up
+  if (transient && gave_up && (cleared == kNever || edge_ps(last_start) >= cleared)) {
+    misses.push_back(format("the line gave up although it ran again at %s, before its last retry at %.3f us",
+                            cleared == kNever ? "its ring enable" : format("%.3f us", ps_to_us(cleared)).c_str(),
+                            ps_to_us(edge_ps(last_start))));
   }
   if (gave_up && first_end != 0 && last_start - first_end + kAnswerSlackEdges < 3 * kWindowEdges) {
     misses.push_back(format("three retries within %llu cycles of the first failure, at least three windows expected",
