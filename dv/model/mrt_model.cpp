@@ -183,7 +183,6 @@ void Model::observe(const PortSample& now) {
       coarse_by_pulses_[phase] = false;
       attempt_end_[phase] = 0;
       attempt_ends_[phase].clear();
-      attempt_rise_[phase] = 0;
       held_launches_[phase].clear();
       take_out_[phase] = TakeOut::kIn;
     }
@@ -354,7 +353,6 @@ void Model::observe_trims(const PortSample& now) {
     if (!ring && bit(ring_before_[line], 0) && first_attempt_end_ == 0) first_attempt_end_ = cycle;
     if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
       recalibrated_at_[line] = cycle;
-      attempt_rise_[line] = cycle;
       bad_run_[line] = 0;
     }
     if (!ring && bit(ring_before_[line], 0) && line < kNumPhases) {

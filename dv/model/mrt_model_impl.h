@@ -153,7 +153,6 @@ class Model : public ReferenceModel {
   std::array<bool, kNumPhases> coarse_by_pulses_{};
   std::array<uint64_t, kNumPhases> attempt_end_{};
   std::array<std::deque<uint64_t>, kNumPhases> attempt_ends_{};
-  std::array<uint64_t, kNumPhases> attempt_rise_{};
   std::array<std::deque<HeldLaunch>, kNumPhases> held_launches_{};
   uint64_t launches_held_ = 0;
   uint64_t launches_unread_ = 0;
