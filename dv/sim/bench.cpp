@@ -152,6 +152,9 @@ void Bench::half_cycle() {
   inputs_.clk = false;
   inputs_.rst_n = !reset_active_;
   samplers_.drive(edge_ + 1, plant_, outputs_.dac_code, temperature_c(), inputs_);
+
+  // Hold back temperature samples until --temp-start
+  if (static_cast<double>((edge_ + 1) * kClockPeriodPs) * 1e-12 < options_.temp_start_s) inputs_.temp_valid = false;
   apb_.drive(inputs_, edge_ + 1);
   clock_high_ = false;
   evaluate(fall_ps);

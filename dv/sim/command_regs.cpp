@@ -16,6 +16,7 @@ namespace {
 
 constexpr uint64_t kPollDefaultPs = 1000000000;
 constexpr uint64_t kPollGapEdges = 20;
+constexpr uint64_t kDrainPollPs = 250000;
 
 struct ScriptLine {
   int number = 0;
@@ -47,7 +48,7 @@ bool resolve(const std::string& token, RegisterInfo& reg) {
   return true;
 }
 
-bool needs_register(const std::string& verb) { return verb != "wait" && verb != "reset"; }
+bool needs_register(const std::string& verb) { return verb != "wait" && verb != "drain" && verb != "reset"; }
 
 std::vector<ScriptLine> load_script(const std::string& path, std::vector<std::string>& errors) {
   std::vector<ScriptLine> lines;
@@ -56,7 +57,7 @@ std::vector<ScriptLine> load_script(const std::string& path, std::vector<std::st
     errors.push_back("cannot open script " + path);
     return lines;
   }
-  static const char* const kVerbs[] = {"wr", "wrerr", "rd", "rderr", "poll", "expect", "wait", "reset"};
+  static const char* const kVerbs[] = {"wr", "wrerr", "rd", "rderr", "poll", "expect", "wait", "drain", "reset"};
   std::string text;
   int number = 0;
   while (std::getline(file, text)) {
@@ -100,6 +101,8 @@ class ScriptRunner {
     out << format("[%9.3f us] %s\n", ps_to_us(session_.bench().now_ps()), line.text.c_str());
     if (line.verb == "wait") {
       wait(line);
+    } else if (line.verb == "drain") {
+      drain(line);
     } else if (line.verb == "reset") {
       reset(line);
     } else if (line.verb == "wr" || line.verb == "wrerr") {
@@ -117,6 +120,7 @@ class ScriptRunner {
   std::vector<std::string>& misses() { return misses_; }
   int actions() const { return actions_; }
   bool rail_enabled() const { return rail_enabled_; }
+  bool drained() const { return drained_; }
 
  private:
   Session& session_;
@@ -124,6 +128,7 @@ class ScriptRunner {
   std::vector<std::string> misses_;
   int actions_ = 0;
   bool rail_enabled_ = false;
+  bool drained_ = false;
 
   void miss(const ScriptLine& line, const std::string& text) {
     misses_.push_back(format("line %d: %s", line.number, text.c_str()));
@@ -134,6 +139,16 @@ class ScriptRunner {
     if (line.words.size() != 1) return miss(line, "wait takes one time");
     const uint64_t span = static_cast<uint64_t>(parse_time(line.words[0]) * 1e12);
     session_.bench().run_until_ps(session_.bench().now_ps() + span);
+    ++actions_;
+  }
+
+  // Run while the bench drains the cause log, as the fault command does
+  void drain(const ScriptLine& line) {
+    if (line.words.size() != 1) return miss(line, "drain takes one time");
+    const uint64_t span = static_cast<uint64_t>(parse_time(line.words[0]) * 1e12);
+    session_.set_check_empty_log(true);
+    session_.run_until(session_.bench().now_ps() + span, kDrainPollPs);
+    drained_ = true;
     ++actions_;
   }
 
@@ -310,6 +325,17 @@ int run_regs(const SimOptions& options) {
   report.check("script", runner.misses().empty(),
                format("%d actions from %zu lines, %zu misses", runner.actions(), lines.size(), runner.misses().size()),
                runner.misses());
+
+  // Check every drained entry against the cause-log rules
+  if (runner.drained()) {
+    session.print_log();
+    std::vector<std::string> log_misses = session.cause_log_misses();
+    if (session.log().empty()) log_misses.push_back("drain ran, but no entry was logged");
+    report.check("cause log", log_misses.empty(),
+                 format("%zu entries, %llu reads of the empty log", session.log().size(),
+                        static_cast<unsigned long long>(session.empty_log_reads())),
+                 log_misses);
+  }
   session.common_checks(session.bench().rail().pgood_rise_ps(), runner.rail_enabled());
   return report.finish();
 }

@@ -172,7 +172,7 @@ std::string usage_text() {
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
-      "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C\n"
+      "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C --temp-start T\n"
       "  --ins-min PS --ins-max PS --load-knee F\n"
       "limits:\n"
       "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n";
@@ -248,6 +248,8 @@ SimOptions parse_options(int argc, char** argv) {
       options.isns_offset = parse_list(need_value(flag), flag);
     } else if (flag == "--temp") {
       options.temp = parse_range(need_value(flag), flag);
+    } else if (flag == "--temp-start") {
+      options.temp_start_s = parse_time(need_value(flag));
     } else if (flag == "--over") {
       options.over_s = parse_time(need_value(flag));
     } else if (flag == "--until") {

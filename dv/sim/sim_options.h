@@ -72,6 +72,7 @@ struct SimOptions {
   // Temperature
   Range temp{25.0, 25.0, false};
   double over_s = 2e-3;
+  double temp_start_s = 0.0;
 
   // Run control
   double until_s = 0.0;
