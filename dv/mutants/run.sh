@@ -25,34 +25,46 @@ work=$root/build/mutants
 jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 kill_pattern='^TEST FAILED|Assertion failed'
 
-# Run one mutant and write its verdict
-run_one() {
-  local id=$1 row unit file line old new test_name kind status dir
+# Copy rtl/ to DIR/rtl and apply the row's change there, following the drawn
+# line if edits above have moved it; print the line used, or return 1 if the
+# line no longer reads as drawn
+apply_change() {
+  local id=$1 dir=$2 row file line old new now matches
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ unit file line old new test_name kind status <<< "$row"
-  dir=$work/$id
-  rm -rf "$dir"
+  [ -n "$row" ] || { echo "mutants: no row $id in the table" >&2; return 2; }
+  IFS=$'\t' read -r _ _ file line old new _ <<< "$row"
+  rm -rf "$dir/rtl"
   mkdir -p "$dir"
   cp -r "$root/rtl" "$dir/rtl"
 
-  # Find the drawn line, following it if edits above have moved it
-  local now matches
   now=$(sed -n "${line}p" "$dir/rtl/$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [ "$now" != "$old" ]; then
     matches=$(OLD=$old awk '{ t = $0; sub(/^[[:space:]]*/, "", t); sub(/[[:space:]]*$/, "", t) } t == ENVIRON["OLD"] { print NR }' \
       "$dir/rtl/$file" 2> /dev/null || true)
-    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
-      printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
-      return
-    fi
+    [ "$(printf '%s\n' "$matches" | grep -c .)" -eq 1 ] || return 1
     line=$matches
   fi
 
-  # Apply the change, keeping the indentation
+  # Keep the indentation
   NEW=$new awk -v n="$line" 'NR == n { match($0, /^[[:space:]]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$dir/rtl/$file" > "$dir/mutated.sv"
   mv "$dir/mutated.sv" "$dir/rtl/$file"
   diff -u "$root/rtl/$file" "$dir/rtl/$file" > "$dir/change.diff" || true
+  echo "$file:$line"
+}
+
+# Run one mutant and write its verdict
+run_one() {
+  local id=$1 row unit file line test_name dir
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line _ _ test_name _ <<< "$row"
+  dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! apply_change "$id" "$dir" > /dev/null; then
+    printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
+    return
+  fi
 
   # Run the test against the copy
   local lists=("$root/dv/tests/tests.txt")
@@ -87,6 +99,10 @@ if [ "${1:-}" = "--one" ]; then
   run_one "$2"
   cat "$work/$2/verdict"
   exit 0
+fi
+if [ "${1:-}" = "--apply" ]; then
+  apply_change "$2" "$3"
+  exit
 fi
 
 [ -f "$table" ] || { echo "mutants: $table is missing"; echo "TEST FAILED: no mutant table"; exit 1; }
