@@ -95,6 +95,25 @@ run_one() {
   esac
 }
 
+# Run the proof of an equivalent row and write its verdict
+prove_one() {
+  local id=$1 status depth dir
+  status=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table")
+  depth=$(printf '%s\n' "$status" | sed -n 's/.* \([0-9][0-9]*\) cycles.*/\1/p')
+  dir=$work/$id
+  mkdir -p "$dir"
+  if "$here/equiv/prove.sh" "$id" "${depth:-8}" > "$dir/proof.log" 2>&1 && grep -qx "TEST PASSED" "$dir/proof.log"; then
+    printf '%s\tproved\tno difference in %s cycles from reset\n' "$id" "${depth:-8}" > "$dir/verdict"
+  else
+    printf '%s\tunproved\tthe proof failed or did not finish (see %s)\n' "$id" "$dir/proof.log" > "$dir/verdict"
+  fi
+}
+
+if [ "${1:-}" = "--prove" ]; then
+  prove_one "$2"
+  cat "$work/$2/verdict"
+  exit 0
+fi
 if [ "${1:-}" = "--one" ]; then
   run_one "$2"
   cat "$work/$2/verdict"
@@ -143,10 +162,18 @@ while IFS=$'\t' read -r id _ _ _ _ _ _ _ status; do
 done <<< "$rows"
 
 open_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 == "open" { print $1 }')
-closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 != "open"' | wc -l)
+equiv_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^equivalent/ { print $1 }')
+closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^waived/' | wc -l)
 total=$(printf '%s\n' "$rows" | wc -l)
-echo "mutants: $total rows, $closed waived or proved equivalent, running the others $jobs at a time"
+echo "mutants: $total rows, $closed waived, running the proofs and tests of the others $jobs at a time"
 mkdir -p "$work"
+
+# Prove the equivalent rows
+if [ -n "$equiv_ids" ]; then
+  printf '%s\n' "$equiv_ids" | xargs -P "$jobs" -I{} bash "$0" --prove {} | while IFS=$'\t' read -r id verdict detail; do
+    printf 'mutants: %-6s %-9s %s\n' "$id" "$verdict" "$detail"
+  done
+fi
 
 # Run the open rows
 if [ -n "$open_ids" ]; then
@@ -157,14 +184,14 @@ fi
 
 # Summary
 : > "$work/results.tsv"
-for id in $open_ids; do
+for id in $equiv_ids $open_ids; do
   cat "$work/$id/verdict" >> "$work/results.tsv"
 done
 summary=$(awk -F'\t' '{ n[$2]++ } END { for (v in n) printf "%s %d, ", v, n[v] }' "$work/results.tsv" | sed 's/, $//')
-echo "mutants: ${summary:-nothing run}; $closed closed"
-if awk -F'\t' '$2 != "killed" { found = 1 } END { exit !found }' "$work/results.tsv"; then
+echo "mutants: ${summary:-nothing run}; $closed waived"
+if awk -F'\t' '$2 != "killed" && $2 != "proved" { found = 1 } END { exit !found }' "$work/results.tsv"; then
   bad=1
-  echo "mutants: every open mutant must be killed; a survivor needs a new test or a proof of equivalence, and a row that does not build or whose line is gone leaves the table"
+  echo "mutants: every open mutant must be killed and every equivalent one proved; a survivor needs a new test or a proof of equivalence, and a row that does not build or whose line is gone leaves the table"
 fi
 if [ $bad -ne 0 ]; then
   echo "TEST FAILED: mutants"
