@@ -116,6 +116,12 @@ because the feature or the test is not built yet.
    * - Protections and responses
      - ``top_protect_states``, ``top_hiccup_limit``, ``top_overtemp_hot``
      - written
+   * - Rail enabled before the first temperature sample, no over-temperature
+     - ``top_temp_late``
+     - written
+   * - Cause raised in the last cycles before a 256 us step of the timestamp
+     - ``top_log_wrap``
+     - written
    * - Reduced builds
      - ``top_reduced_*``
      - written
