@@ -117,7 +117,7 @@ with it. The targets are the requirements' figures.
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | SAR and trim hand-off proofs | every property proved, unbounded | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
-| Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
+| Mutants killed or proved equivalent | 20 killed, 6 proved equivalent by a bounded proof, the 4 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` (rows m002 to m004, m007, m009, m011, m017 and m022 run one at a time with `dv/mutants/run.sh --one` and `--prove`) |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,605 cells, 6,711 um2; worst core slack -110 ps before layout, +41 ps in the synthesis tool's layout estimate; ring clocks +1,734 ps | no negative slack | `make synth` |
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
@@ -128,13 +128,16 @@ The loop registers are at their reset values in every figure above.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
-- Twelve mutants survive their test (`make mutants`). m002, m003 and m004
-  set a command strobe in reset, m007 writes the same constant with a wider
-  cast, and m009, m011 and m017 change reset values of flops that are written
-  before they are used. These look equivalent, but no proof has been run. No
-  test reaches m022 (a timestamp written across a 256 us boundary), m025 (a
-  queued delta applied outside its slot), m026 (a glitch on a phase's verify
-  window), or m028 and m030 (the glitch differences of tracking and verify).
+- Four mutants of the calibration engine survive their test (`make
+  mutants`): m025 (a queued delta applied outside its slot), m026 (a glitch
+  on a phase's verify window), and m028 and m030 (the glitch differences of
+  tracking and verify).
+- Six mutants (m002, m003, m004, m007, m009 and m011) are closed by a bounded
+  proof, not an unbounded one. A miter of the whole block finds no output and
+  no other flip-flop that differs within 8 cycles of reset, with every input
+  free. That they stay equal after that rests on an argument from the
+  structure of the two copies (`dv/mutants/equiv/README.rst`), and the model
+  steps the ring counters with the core clock.
 - The core clock misses 2.5 ns by 110 ps before layout on the path from the
   LEAK setting through ramp term one's leak shifter into its accumulator.
   The synthesis tool's layout estimate meets it by 41 ps, but the design has
