@@ -155,6 +155,7 @@ void Bench::half_cycle() {
 
   // Hold back temperature samples until --temp-start
   if (static_cast<double>((edge_ + 1) * kClockPeriodPs) * 1e-12 < options_.temp_start_s) inputs_.temp_valid = false;
+
   apb_.drive(inputs_, edge_ + 1);
   clock_high_ = false;
   evaluate(fall_ps);
