@@ -2,13 +2,6 @@
 # Murter-COT mutant equivalence
 #
 # Usage: dv/mutants/equiv/prove.sh ID [DEPTH]
-#
-# Builds a miter of mrt_top from rtl/ (gold) and from a copy with the row's
-# change applied as run.sh applies it (gate). Every output and every flip-flop
-# of both are compared, except the flip-flop that the changed line assigns,
-# if it assigns one. A bounded search of DEPTH cycles (8 unless given) starts
-# with every flip-flop at 0, so the core is in reset, and leaves every input
-# free, reset included. It passes only if no difference is found.
 
 set -euo pipefail
 
