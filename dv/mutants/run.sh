@@ -10,11 +10,15 @@
 # checks, that is its log holds a line that begins with "TEST FAILED" (the
 # cycle watchdog reports so too) or an assertion failure. A build error, a
 # crash without such a line or a wall-clock time-out kills nothing and is
-# reported apart. MUTANT_JOBS mutants run at once. The script ends with a
+# reported apart. A row whose status is "equivalent: ..." runs its proof
+# (dv/mutants/equiv/prove.sh) instead, to the depth in cycles that the status
+# names. MUTANT_JOBS mutants run at once. The script ends with a
 # TEST PASSED or TEST FAILED line, so a unit's share of the table joins CI as
 # one line of its test list, for example:
 #
 #   mutants_cal timeout=3600 dv/mutants/run.sh cal
+#
+# --one ID runs the test of one row, --prove ID the proof of one row.
 
 set -euo pipefail
 
