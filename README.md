@@ -138,6 +138,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   free. That they stay equal after that rests on an argument from the
   structure of the two copies (`dv/mutants/equiv/README.rst`), and the model
   steps the ring counters with the core clock.
+- `top_log_wrap` places its causes next to the 256 us steps of the
+  timestamp with waits that assume the present latency from a CAL_CTRL write
+  to the cause. It does not check that a cause still lands there, so a change
+  of that latency by more than about four cycles leaves it passing without
+  reaching the step.
 - The core clock misses 2.5 ns by 110 ps before layout on the path from the
   LEAK setting through ramp term one's leak shifter into its accumulator.
   The synthesis tool's layout estimate meets it by 41 ps, but the design has
