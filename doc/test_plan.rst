@@ -135,6 +135,12 @@ because the feature or the test is not built yet.
      - written for over-temperature shutdown, every total overcurrent
        response and per-phase overcurrent hiccup and log only, the others
        are planned
+   * - Rail enabled before the first temperature sample, no over-temperature
+     - ``top_temp_late``
+     - written
+   * - Cause raised in the last cycles before a 256 us step of the timestamp
+     - ``top_log_wrap``
+     - written
    * - Reduced builds
      - ``top_reduced_*``
      - written

@@ -10,11 +10,15 @@
 # checks, that is its log holds a line that begins with "TEST FAILED" (the
 # cycle watchdog reports so too) or an assertion failure. A build error, a
 # crash without such a line or a wall-clock time-out kills nothing and is
-# reported apart. MUTANT_JOBS mutants run at once. The script ends with a
+# reported apart. A row whose status is "equivalent: ..." runs its proof
+# (dv/mutants/equiv/prove.sh) instead, to the depth in cycles that the status
+# names. MUTANT_JOBS mutants run at once. The script ends with a
 # TEST PASSED or TEST FAILED line, so a unit's share of the table joins CI as
 # one line of its test list, for example:
 #
 #   mutants_cal timeout=3600 dv/mutants/run.sh cal
+#
+# --one ID runs the test of one row, --prove ID the proof of one row.
 
 set -euo pipefail
 
@@ -25,34 +29,46 @@ work=$root/build/mutants
 jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 kill_pattern='^TEST FAILED|Assertion failed'
 
-# Run one mutant and write its verdict
-run_one() {
-  local id=$1 row unit file line old new test_name kind status dir
+# Copy rtl/ to DIR/rtl and apply the row's change there, following the drawn
+# line if edits above have moved it; print the line used, or return 1 if the
+# line no longer reads as drawn
+apply_change() {
+  local id=$1 dir=$2 row file line old new now matches
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ unit file line old new test_name kind status <<< "$row"
-  dir=$work/$id
-  rm -rf "$dir"
+  [ -n "$row" ] || { echo "mutants: no row $id in the table" >&2; return 2; }
+  IFS=$'\t' read -r _ _ file line old new _ <<< "$row"
+  rm -rf "$dir/rtl"
   mkdir -p "$dir"
   cp -r "$root/rtl" "$dir/rtl"
 
-  # Find the drawn line, following it if edits above have moved it
-  local now matches
   now=$(sed -n "${line}p" "$dir/rtl/$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [ "$now" != "$old" ]; then
     matches=$(OLD=$old awk '{ t = $0; sub(/^[[:space:]]*/, "", t); sub(/[[:space:]]*$/, "", t) } t == ENVIRON["OLD"] { print NR }' \
       "$dir/rtl/$file" 2> /dev/null || true)
-    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
-      printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
-      return
-    fi
+    [ "$(printf '%s\n' "$matches" | grep -c .)" -eq 1 ] || return 1
     line=$matches
   fi
 
-  # Apply the change, keeping the indentation
+  # Keep the indentation
   NEW=$new awk -v n="$line" 'NR == n { match($0, /^[[:space:]]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$dir/rtl/$file" > "$dir/mutated.sv"
   mv "$dir/mutated.sv" "$dir/rtl/$file"
   diff -u "$root/rtl/$file" "$dir/rtl/$file" > "$dir/change.diff" || true
+  echo "$file:$line"
+}
+
+# Run one mutant and write its verdict
+run_one() {
+  local id=$1 row unit file line test_name dir
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line _ _ test_name _ <<< "$row"
+  dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! apply_change "$id" "$dir" > /dev/null; then
+    printf '%s\tline-gone\t%s:%s no longer reads as drawn\n' "$id" "$file" "$line" > "$dir/verdict"
+    return
+  fi
 
   # Run the test against the copy
   local lists=("$root/dv/tests/tests.txt")
@@ -83,10 +99,33 @@ run_one() {
   esac
 }
 
+# Run the proof of an equivalent row and write its verdict
+prove_one() {
+  local id=$1 status depth dir
+  status=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table")
+  depth=$(printf '%s\n' "$status" | sed -n 's/.* \([0-9][0-9]*\) cycles.*/\1/p')
+  dir=$work/$id
+  mkdir -p "$dir"
+  if "$here/equiv/prove.sh" "$id" "${depth:-8}" > "$dir/proof.log" 2>&1 && grep -qx "TEST PASSED" "$dir/proof.log"; then
+    printf '%s\tproved\tno difference in %s cycles from reset\n' "$id" "${depth:-8}" > "$dir/verdict"
+  else
+    printf '%s\tunproved\tthe proof failed or did not finish (see %s)\n' "$id" "$dir/proof.log" > "$dir/verdict"
+  fi
+}
+
+if [ "${1:-}" = "--prove" ]; then
+  prove_one "$2"
+  cat "$work/$2/verdict"
+  exit 0
+fi
 if [ "${1:-}" = "--one" ]; then
   run_one "$2"
   cat "$work/$2/verdict"
   exit 0
+fi
+if [ "${1:-}" = "--apply" ]; then
+  apply_change "$2" "$3"
+  exit
 fi
 
 [ -f "$table" ] || { echo "mutants: $table is missing"; echo "TEST FAILED: no mutant table"; exit 1; }
@@ -127,10 +166,18 @@ while IFS=$'\t' read -r id _ _ _ _ _ _ _ status; do
 done <<< "$rows"
 
 open_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 == "open" { print $1 }')
-closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 != "open"' | wc -l)
+equiv_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^equivalent/ { print $1 }')
+closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^waived/' | wc -l)
 total=$(printf '%s\n' "$rows" | wc -l)
-echo "mutants: $total rows, $closed waived or proved equivalent, running the others $jobs at a time"
+echo "mutants: $total rows, $closed waived, running the proofs and tests of the others $jobs at a time"
 mkdir -p "$work"
+
+# Prove the equivalent rows
+if [ -n "$equiv_ids" ]; then
+  printf '%s\n' "$equiv_ids" | xargs -P "$jobs" -I{} bash "$0" --prove {} | while IFS=$'\t' read -r id verdict detail; do
+    printf 'mutants: %-6s %-9s %s\n' "$id" "$verdict" "$detail"
+  done
+fi
 
 # Run the open rows
 if [ -n "$open_ids" ]; then
@@ -141,14 +188,14 @@ fi
 
 # Summary
 : > "$work/results.tsv"
-for id in $open_ids; do
+for id in $equiv_ids $open_ids; do
   cat "$work/$id/verdict" >> "$work/results.tsv"
 done
 summary=$(awk -F'\t' '{ n[$2]++ } END { for (v in n) printf "%s %d, ", v, n[v] }' "$work/results.tsv" | sed 's/, $//')
-echo "mutants: ${summary:-nothing run}; $closed closed"
-if awk -F'\t' '$2 != "killed" { found = 1 } END { exit !found }' "$work/results.tsv"; then
+echo "mutants: ${summary:-nothing run}; $closed waived"
+if awk -F'\t' '$2 != "killed" && $2 != "proved" { found = 1 } END { exit !found }' "$work/results.tsv"; then
   bad=1
-  echo "mutants: every open mutant must be killed; a survivor needs a new test or a proof of equivalence, and a row that does not build or whose line is gone leaves the table"
+  echo "mutants: every open mutant must be killed and every equivalent one proved; a survivor needs a new test or a proof of equivalence, and a row that does not build or whose line is gone leaves the table"
 fi
 if [ $bad -ne 0 ]; then
   echo "TEST FAILED: mutants"

@@ -86,6 +86,7 @@ struct SimOptions {
   // Temperature
   Range temp{25.0, 25.0, false};
   double over_s = 2e-3;
+  double temp_start_s = 0.0;
 
   // A phase taken out by its PHASE_EN bit from one time to another
   int phase_out = -1;

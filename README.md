@@ -134,7 +134,7 @@ with it. The targets are the requirements' figures.
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 82 of 111 hit in 35 tests (33 top-level, 2 on-time), 29 waived until their tests are written (`dv/tests/cover_waivers.txt`); not yet measured over every test | every point hit or waived with a reason | `dv/cover_report.py` on those tests run with `MRT_COVERAGE=1`; `make coverage` for all |
-| Mutants killed | 18 of 30, the 12 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` |
+| Mutants killed or proved equivalent | 20 killed, 6 proved equivalent by a bounded proof, the 4 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` (rows m002 to m004, m007, m009, m011, m017 and m022 run one at a time with `dv/mutants/run.sh --one` and `--prove`) |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +134.5 ps (WC) and +169.0 ps (BC), worst hold slack +53.7 ps (WC) and +24.5 ps (BC); 48,816 cells without fill, 7,219 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
@@ -151,13 +151,21 @@ The loop registers are at their reset values in every figure above.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
-- Twelve mutants survive their test (`make mutants`). m002, m003 and m004
-  set a command strobe in reset, m007 writes the same constant with a wider
-  cast, and m009, m011 and m017 change reset values of flops that are written
-  before they are used. These look equivalent, but no proof has been run. No
-  test reaches m022 (a timestamp written across a 256 us boundary), m025 (a
-  queued delta applied outside its slot), m026 (a glitch on a phase's verify
-  window), or m028 and m030 (the glitch differences of tracking and verify).
+- Four mutants of the calibration engine survive their test (`make
+  mutants`): m025 (a queued delta applied outside its slot), m026 (a glitch
+  on a phase's verify window), and m028 and m030 (the glitch differences of
+  tracking and verify).
+- Six mutants (m002, m003, m004, m007, m009 and m011) are closed by a bounded
+  proof, not an unbounded one. A miter of the whole block finds no output and
+  no other flip-flop that differs within 8 cycles of reset, with every input
+  free. That they stay equal after that rests on an argument from the
+  structure of the two copies (`dv/mutants/equiv/README.rst`), and the model
+  steps the ring counters with the core clock.
+- `top_log_wrap` places its causes next to the 256 us steps of the
+  timestamp with waits that assume the present latency from a CAL_CTRL write
+  to the cause. It does not check that a cause still lands there, so a change
+  of that latency by more than about four cycles leaves it passing without
+  reaching the step.
 - The layout slack figures are timed on wires extracted from the routed
   layout with the PDK's one set of extraction rules, which serves both
   corners, so the RC spread between the corners is not modelled. The layout
