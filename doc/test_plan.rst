@@ -77,20 +77,35 @@ because the feature or the test is not built yet.
    * - Line stopped in operation, stuck low and stuck high, at 300 kHz and 1.5 MHz, fallback within three periods
      - ``top_fault_stop_*``, ``top_fault_stuck_high_*``
      - written
-   * - Lasting stop in operation: fallback, then ring stopped with three retries and a give-up
-     - ``top_fault_stop_*``
+   * - Lasting stop in operation: fallback, then ring stopped with three spaced retries and a give-up
+     - ``top_fault_stop_*``, ``top_fault_stuck_high_*``, ``recov_stop_low_300k``,
+       ``recov_stop_low_600k``, ``recov_stop_low_1m5``, ``recov_stop_high_600k``
      - written
    * - Transient stop in operation: the recovery attempt passes and the phase returns to fine mode
-     - ``top_fault_stop_transient``
+     - ``top_fault_stop_transient``, ``recov_transient_one_phase``,
+       ``recov_transient_eight`` (20 us stops), ``recov_upset_one_phase``,
+       ``recov_upset_eight``
      - written
    * - CAL_CTRL with the rail on: fine-mode phases skipped, a coarse-only phase calibrated while it switches
-     - ``top_cal_rail_on``
+     - ``top_cal_rail_on``, ``recov_cal_rail_on``
      - written
    * - Add-back during a coarse-only phase's attempt, which continues and passes
-     - ``top_addback_recovery`` (PHASE_EN cleared and set); a shed and an add is planned
+     - ``top_addback_recovery``, ``recov_addback_coarse`` (PHASE_EN cleared
+       and set); a shed and an add is planned
      - written
    * - Phase taken out by PHASE_EN receives the tracking deltas
-     - ``top_drift_phase_out``
+     - ``top_drift_phase_out``, ``recov_drift_phase_en``
+     - written
+   * - PHASE_EN cleared and set in regulation, no pulse cut, and a clear and a set inside one pulse
+     - ``top_phase_en_live``, ``top_phase_en_pulse_300k``,
+       ``top_reduced_phase_en_pulse_300k``, ``recov_phase_en_live``,
+       ``recov_phase_en_in_pulse``
+     - written
+   * - A shed, and a shed with a boost add, inside one pulse
+     - ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse``
+     - written, the second fails its rail window (a known issue)
+   * - Held background retry dropped when the rail stops or hiccups
+     - ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``
      - written
    * - Stopped or runaway ring at startup out of retries within 50 us
      - ``top_fault_runaway_startup``
@@ -99,14 +114,15 @@ because the feature or the test is not built yet.
      - ``top_fault_trim_nonmono``, ``make formal``
      - written
    * - Failed retry leaves the phase coarse-only when it is added back
-     - ``make formal`` (hand-off proof)
-     - proof only, no simulation test
+     - ``make formal`` (hand-off proof), ``top_shed_retry_addback``,
+       ``tb_cal_add_continue_coarse``
+     - written
    * - Replica glitch never moves a phase trim
      - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``
      - written
    * - Shed phase receives the tracking deltas before it is ready again
-     - drift run with a phase held shed
-     - planned
+     - ``top_shed_held_drift``, ``top_shed_replica_step``
+     - written
    * - Boundary code within one count of the target, no cause
      - ``top_boundary_seed1`` to ``top_boundary_seed6``, ``top_boundary_above``
      - written
@@ -118,8 +134,9 @@ because the feature or the test is not built yet.
      - ``top_oc_phase_held``
      - written
    * - Load step during a shed phase's recalibration
-     - ``top_step_shed``
-     - written, a step in each SAR step is planned
+     - ``top_step_shed``, ``top_shed_addback_windows``,
+       ``top_shed_addback_windows_seed2``
+     - written
    * - Shed dwell and hysteresis
      - ``top_shed_dwell``
      - written
@@ -143,6 +160,14 @@ because the feature or the test is not built yet.
      - written
    * - Reduced builds
      - ``top_reduced_*``
+     - written
+   * - Calibration engine alone: clean startups at 35 % spread, boundary
+       codes, every ring fault, non-monotonic trim, SAR rails, verify and
+       replica glitches, replica tracking, drift and freeze, the trim hand-off
+       slots, reset mid-SAR, CAL_CTRL with the rail off and on, a ring at the
+       crossing's limit, recovery starts, take-out recalibration, add-back
+       aborts and deltas out of rotation
+     - ``tb_cal_*`` (``dv/tb/cal/tests.txt``)
      - written
 
 Measured cover points
