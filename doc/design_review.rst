@@ -11,7 +11,9 @@ before the RTL was written. A second review of the corrected plan found five
 further cases (R11 to R15), which were fixed in the same way. Two rules were
 added after the first RTL (a bad-pulse fallback starts a background attempt,
 and PHASE_EN changes while the rail runs take the shed and add paths), and a
-review of them found R16 to R19. The table below
+review of them found R16 to R19. R20 was found when the first tests of the
+background recovery ran, and its fix changes when retries start. It has not
+had a review of its own. The table below
 gives each failing case, its severity, the fix and the test or run that covers
 it. A case whose test is not written yet says so.
 
@@ -207,3 +209,18 @@ it. A case whose test is not written yet says so.
      - Every phase out of rotation with a passed trim receives the deltas,
        however it was taken out.
      - ``top_drift_phase_out``, ``recov_drift_phase_en``
+   * - R20
+     - A line stops for 20 us in regulation. The phase falls back and its
+       background attempt fails the health check, and with retries that start
+       at once all three retries fail within about 1.3 us. The line gives up
+       while it is still stopped, and the phase stays coarse-only for good
+       after a transient upset.
+     - high
+     - A retry starts at once only while the rail calibrates, which keeps a
+       stopped or runaway line at startup out of retries within 50 us. In
+       every other rail state the retry is held to the second window start
+       after the answer, so the three retries span at least three windows.
+       A held retry is dropped when the rail stops, hiccups or shuts down.
+     - ``recov_transient_one_phase``, ``recov_transient_eight``,
+       ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``, and the
+       spacing check of the ``recover`` command on every background retry

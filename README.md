@@ -151,10 +151,37 @@ The loop registers are at their reset values in every figure above.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
-- Four mutants of the calibration engine survive their test (`make
-  mutants`): m025 (a queued delta applied outside its slot), m026 (a glitch
-  on a phase's verify window), and m028 and m030 (the glitch differences of
-  tracking and verify).
+- `top_shed_health_window` fails. The bench looks for a line's ring enable
+  only after it has polled the shed, every 0.25 us, so it times the health
+  check from a late edge. The specification gives the edges of the health
+  check, and the fault is in the bench, not yet fixed.
+- `recov_shed_boost_in_pulse` fails its rail window by about 60 mV. The test
+  forces boost by setting BOOST_CFG.ON to 0 at 300 kHz, which starts every
+  pickable phase at once. Its take-out checks pass, and the same stimulus
+  without the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV. The
+  bench cannot place a real load step so that boost starts inside one pulse.
+- No top-level test raises boost through the loop: the 20 A to 140 A steps
+  stay below BOOST_CFG.ON. Boost entry and exit are tested in the on-time
+  unit testbench and by the forced boost above, and their cover points are
+  waived.
+- 29 of the 111 cover points are waived in `dv/tests/cover_waivers.txt`, each
+  with the test that it still needs (boost, overvoltage and undervoltage
+  responses, some overcurrent and over-temperature responses, a full and a
+  dropping cause log, replica causes other than glitch and runaway, a
+  replica step up and three take-out transitions).
+- A held background retry is dropped when the rail stops, hiccups or shuts
+  down. After a hiccup or shutdown the phase switches coarse-only until it is
+  taken out and back, calibrated through CAL_CTRL or the rail is restarted.
+- Each take-out of a phase whose line has given up starts a fresh attempt
+  with its three retries, which adds four cause-log entries to every shed.
+- A background attempt on a phase that switches in coarse-only mode writes
+  each trial code only between its pulses, and a pulse that overlaps a
+  window's gap costs that trial one window. The attempt then takes at most
+  about 19 windows. This bound is reasoned, not proved, and no test reaches
+  it.
+- The bracket check has no margin for drift during an attempt (see Drift
+  during an attempt in the specification). The drift test logs one bracket
+  failure at startup, whose retry passes.
 - Six mutants (m002, m003, m004, m007, m009 and m011) are closed by a bounded
   proof, not an unbounded one. A miter of the whole block finds no output and
   no other flip-flop that differs within 8 cycles of reset, with every input
@@ -163,9 +190,15 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   steps the ring counters with the core clock.
 - `top_log_wrap` places its causes next to the 256 us steps of the
   timestamp with waits that assume the present latency from a CAL_CTRL write
-  to the cause. It does not check that a cause still lands there, so a change
-  of that latency by more than about four cycles leaves it passing without
-  reaching the step.
+  to the cause. A change of that latency by more than about four cycles
+  leaves it passing without reaching the step.
+- The reference model does not predict protection responses, the cause
+  log's timing or the end of calibration, and it scores add and shed
+  decisions within windows of 4,000 and 8,000 cycles rather than to the
+  cycle. It follows line readiness, the shed mark and the exact pulse-done of
+  a draining phase from the ports, and reports every resynchronization. The
+  fallback, recovery and take-out sequences are checked by the bench's
+  `recover` and `corner` commands from the specification.
 - The layout slack figures are timed on wires extracted from the routed
   layout with the PDK's one set of extraction rules, which serves both
   corners, so the RC spread between the corners is not modelled. The layout
@@ -191,28 +224,5 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   fails on any other line that it does not understand.
 - `make pnr`, `make pulse-gate`, `make gate-test` and `make gate-reset` are not
   part of CI.
-- The reference model does not predict protection responses, the cause log's
-  timing, the end of calibration or add and shed decisions. It follows them
-  from the ports and STATUS reads and reports every resynchronization.
-- Not yet written: a per-phase overcurrent test with one phase held over its
-  limit, a load step placed in each SAR step of a shed phase's recalibration,
-  a drift run with a phase held shed, shedding during a replica window, a VID ramp during
-  tracking, and a line model placed so that a boundary code sits within one
-  count of the target.
-- A background attempt on a phase that switches in coarse-only mode takes
-  each trial code only between its pulses. A pulse that still runs 55
-  cycles after a window's gap begins makes the SAR wait for the next window, and with a switching period that divides the window period it
-  could do so on every window. No test reaches this, and the proof's window
-  bound does not cover it.
-- The bracket check has no margin for drift during an attempt (see Drift
-  during an attempt in the specification). The drift test logs one bracket
-  failure at startup, whose retry passes.
-- The calibration engine has no unit testbench of its own written from the
-  specification. Its behaviour is tested at the top level and by the proofs
-  only. Aborts of a
-  recalibration are covered by the hand-off proof only, because no simulation
-  reaches one.
-- A PHASE_EN change that disables a phase with a pulse in progress drops its
-  stage enable at once, so PHASE_EN should be changed with the rail off.
 - The interleave and current-share limits in the bench are bench figures,
   because the requirements give none.
