@@ -126,20 +126,21 @@ with it. The targets are the requirements' figures.
 | On-time error after startup, 8 phases, 35 % spread, 3 % tap mismatch, seeds 1 to 6 | 0.58 fine LSB worst | 1 fine LSB | `make test` (`top_startup_seed1` to `6`) |
 | Calibration of all eight phases and the replica | 104.3 us after rail enable | 1 ms | `make test` (`top_startup_seed*`) |
 | Power good at 0.80 V | 262.7 us after rail enable | | `make test` (`top_startup_seed*`) |
-| Stopped line in operation to coarse-only, stuck low and stuck high | 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each) | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`) |
-| Runaway line at startup to give-up | 0.66 us after the first attempt | 50 us | `make test` (`top_fault_runaway_startup`) |
-| Rail deviation through each recovery at 60 A | 4.8 mV worst | 20 mV | `make test` (`top_fault_*`) |
+| Stopped line to coarse-only, stuck low and stuck high | in soft-start: 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each); in regulation at 60 A: 1.12, 1.05 and 1.74 switching periods | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`, `recov_stop_*`) |
+| Runaway line at startup to give-up | 0.71 us after the first attempt | 50 us | `make test` (`top_fault_runaway_startup`) |
+| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.63 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.94 mV on a single-phase rail at 20 A; 3.33 mV worst for PHASE_EN take-outs and add-backs and CAL_CTRL starts at 60 A | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse`, a known issue) |
+| Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 82 of 111 hit in 35 tests (33 top-level, 2 on-time), 29 waived until their tests are written (`dv/tests/cover_waivers.txt`); not yet measured over every test | every point hit or waived with a reason | `dv/cover_report.py` on those tests run with `MRT_COVERAGE=1`; `make coverage` for all |
 | Mutants killed or proved equivalent | 20 killed, 6 proved equivalent by a bounded proof, the 4 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` (rows m002 to m004, m007, m009, m011, m017 and m022 run one at a time with `dv/mutants/run.sh --one` and `--prove`) |
-| Synthesis of the full design at 2.5 ns, slow corner | 41,603 cells, 6,721 um2; worst slack before layout +226 ps on the core clock, +1,624 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +152 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
-| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +134.5 ps (WC) and +169.0 ps (BC), worst hold slack +53.7 ps (WC) and +24.5 ps (BC); 48,816 cells without fill, 7,219 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
+| Synthesis of the full design at 2.5 ns, slow corner | 41,686 cells, 6,762 um2; worst slack before layout +206 ps on the core clock, +1,659 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +149 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
+| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +168.8 ps (BC), worst hold slack +54.3 ps (WC) and +16.5 ps (BC); 48,608 cells without fill, 7,242 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
 | Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
-| Pulse gate delay after layout, port buffers and wires included | 62.3 to 65.5 ps at the slow corner (latest path of each phase), 26.4 to 26.8 ps at the fast corner (earliest) | | `make pnr` |
+| Pulse gate delay after layout, port buffers and wires included | 61.7 to 64.3 ps at the slow corner (latest path of each phase), 26.5 to 27.0 ps at the fast corner (earliest) | | `make pnr` |
 | Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model; so does the routed netlist | one top-level test passes | `make gate-test`, and with `GATE_NETLIST` for the routed netlist |
 | Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release; the same for the routed netlist | every control output known | `make gate-reset`, and with `GATE_NETLIST` for the routed netlist |
 
