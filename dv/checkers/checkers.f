@@ -7,6 +7,7 @@ mrt_cal_chk.sv
 mrt_cal_formal_chk.sv
 mrt_fault_chk.sv
 mrt_fault_log_formal_chk.sv
+mrt_fault_log_model.sv
 mrt_isense_chk.sv
 mrt_ontime_chk.sv
 mrt_ontime_formal_chk.sv

@@ -27,12 +27,13 @@ latency: abc pdr
 reach: smtbmc bitwuzla
 
 [script]
-check: read_slang -D MRT_LOG_CHECK mrt_pkg.sv mrt_fault_log.sv mrt_fault_log_props.sv --top mrt_fault_log_props
-latency: read_slang -D MRT_LOG_LATENCY mrt_pkg.sv mrt_fault_log.sv mrt_fault_log_props.sv --top mrt_fault_log_props
-reach: read_slang -D MRT_LOG_REACH mrt_pkg.sv mrt_fault_log.sv mrt_fault_log_props.sv --top mrt_fault_log_props
+check: read_slang -D MRT_LOG_CHECK mrt_pkg.sv mrt_fault_log.sv mrt_fault_log_model.sv mrt_fault_log_props.sv --top mrt_fault_log_props
+latency: read_slang -D MRT_LOG_LATENCY mrt_pkg.sv mrt_fault_log.sv mrt_fault_log_model.sv mrt_fault_log_props.sv --top mrt_fault_log_props
+reach: read_slang -D MRT_LOG_REACH mrt_pkg.sv mrt_fault_log.sv mrt_fault_log_model.sv mrt_fault_log_props.sv --top mrt_fault_log_props
 prep -top mrt_fault_log_props
 
 [files]
 $MRT_RTL_ROOT/pkg/mrt_pkg.sv
 $MRT_RTL_ROOT/fault/mrt_fault_log.sv
+dv/checkers/mrt_fault_log_model.sv
 dv/formal/mrt_fault_log_props.sv

@@ -21,7 +21,6 @@ module mrt_fault_log_props
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
   localparam logic [TimestampW-1:0] AgeLast = {{(TimestampW - StampW) {1'b0}}, {StampW{1'b1}}};
   localparam logic [LogLevelW-1:0] LevelFull = LogLevelW'(LogDepth);
-  localparam int unsigned PlaceW = $clog2(LogDepth);
 
   logic                        init_q = 1'b1;
 
@@ -36,23 +35,16 @@ module mrt_fault_log_props
   logic       [TimestampW-1:0] model_time_q;
   logic       [     Slots-1:0] model_wait_q;
   log_entry_t [     Slots-1:0] model_slot_q;
-  logic       [     Slots-1:0] model_grant;
   logic       [     Slots-1:0] model_overrun;
-  logic       [     Slots-1:0] model_capture;
-  logic       [SlotCountW-1:0] model_overrun_count;
   logic       [SlotCountW-1:0] model_overruns_q;
   logic                        model_drain_valid_q;
   log_entry_t                  model_drain_q;
-  log_entry_t                  model_grant_entry;
   log_entry_t [  LogDepth-1:0] model_queue_q;
-  log_entry_t [  LogDepth-1:0] model_queue_d;
   logic       [ LogLevelW-1:0] model_level_q;
   logic       [ LogLevelW-1:0] model_level_d;
-  logic       [    PlaceW-1:0] model_tail;
   logic                        model_pop;
   logic                        model_push;
   logic                        model_full_drop;
-  logic       [     DropW+1:0] model_dropped_sum;
   logic       [     DropW-1:0] model_dropped_q;
   logic                        model_logged_q;
   logic                        model_drop_q;
@@ -94,121 +86,39 @@ module mrt_fault_log_props
     end
   end
 
-  // Count microseconds
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_time_q <= '0;
-    end else if (us_tick_i) begin
-      model_time_q <= model_time_q + 1'b1;
-    end
-  end
-
-  // Grant the lowest waiting slot
-  always_comb begin
-    logic taken;
-    taken = 1'b0;
-    for (int s = 0; s < Slots; s++) begin
-      model_grant[s] = model_wait_q[s] && !taken;
-      taken = taken || model_wait_q[s];
-    end
-  end
-
-  // Drop a cause whose slot still waits
-  always_comb begin
-    model_overrun_count = '0;
-    for (int s = 0; s < Slots; s++) begin
-      model_overrun[s] = raise_i[s] && model_wait_q[s] && !model_grant[s];
-      model_capture[s] = raise_i[s] && !model_overrun[s];
-      model_overrun_count = model_overrun_count + SlotCountW'(model_overrun[s]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_wait_q <= '0;
-      model_slot_q <= '0;
-    end else begin
-      for (int s = 0; s < Slots; s++) begin
-        model_wait_q[s] <= model_capture[s] || (model_wait_q[s] && !model_grant[s]);
-        if (model_capture[s]) begin
-          model_slot_q[s].timestamp <= model_time_q;
-          model_slot_q[s].source    <= source_i[s];
-          model_slot_q[s].index     <= index_i[s];
-          model_slot_q[s].cause     <= cause_i[s];
-          model_slot_q[s].action    <= action_i[s];
-          model_slot_q[s].repeats   <= repeats_i[s];
-        end
-      end
-    end
-  end
-
-  // Take the granted cause into the drain stage
-  always_comb begin
-    model_grant_entry = model_drain_q;
-    for (int s = 0; s < Slots; s++) begin
-      if (model_grant[s]) begin
-        model_grant_entry = model_slot_q[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_drain_valid_q <= 1'b0;
-      model_drain_q       <= '0;
-    end else begin
-      model_drain_valid_q <= |model_wait_q;
-      model_drain_q       <= model_grant_entry;
-    end
-  end
-
-  // Shift the log on a pop and append on a push
-  assign model_pop = pop_i && (model_level_q != '0);
-  assign model_push = model_drain_valid_q && ((model_level_q != LevelFull) || model_pop);
-  assign model_full_drop = model_drain_valid_q && !model_push;
-  assign model_level_d = model_level_q + LogLevelW'(model_push) - LogLevelW'(model_pop);
-  assign model_tail = PlaceW'(model_level_q - LogLevelW'(model_pop));
-
-  always_comb begin
-    model_queue_d = model_queue_q;
-    if (model_pop) begin
-      for (int i = 0; i < LogDepth - 1; i++) begin
-        model_queue_d[i] = model_queue_q[i+1];
-      end
-    end
-    if (model_push) begin
-      model_queue_d[model_tail] = model_drain_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_queue_q <= '0;
-      model_level_q <= '0;
-    end else begin
-      model_queue_q <= model_queue_d;
-      model_level_q <= model_level_d;
-    end
-  end
-
-  // Count the drops, saturating
-  assign model_dropped_sum = (DropW + 2)'(model_dropped_q) + (DropW + 2)'(model_overruns_q) +
-      (DropW + 2)'(model_full_drop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_overruns_q <= '0;
-      model_dropped_q  <= '0;
-      model_logged_q   <= 1'b0;
-      model_drop_q     <= 1'b0;
-    end else begin
-      model_overruns_q <= model_overrun_count;
-      model_dropped_q  <= (model_dropped_sum > (DropW + 2)'({DropW{1'b1}})) ? '1 :
-          model_dropped_sum[DropW-1:0];
-      model_logged_q <= model_push;
-      model_drop_q <= model_full_drop || (model_overruns_q != '0);
-    end
-  end
+  // Run the reference model
+  mrt_fault_log_model #(
+      .NumSlots(Slots)
+  ) u_model (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .us_tick_i    (us_tick_i),
+      .pop_i        (pop_i),
+      .raise_i      (raise_i),
+      .source_i     (source_i),
+      .index_i      (index_i),
+      .cause_i      (cause_i),
+      .action_i     (action_i),
+      .repeats_i    (repeats_i),
+      .time_o       (model_time_q),
+      .wait_o       (model_wait_q),
+      .slot_o       (model_slot_q),
+      .grant_o      (),
+      .overrun_o    (model_overrun),
+      .capture_o    (),
+      .overruns_o   (model_overruns_q),
+      .drain_valid_o(model_drain_valid_q),
+      .drain_o      (model_drain_q),
+      .queue_o      (model_queue_q),
+      .level_o      (model_level_q),
+      .level_next_o (model_level_d),
+      .pop_o        (model_pop),
+      .push_o       (model_push),
+      .full_drop_o  (model_full_drop),
+      .dropped_o    (model_dropped_q),
+      .logged_o     (model_logged_q),
+      .drop_o       (model_drop_q)
+  );
 
   // Hold the microsecond count while a cause has waited 255 ticks, the most
   // that its eight-bit stamp can span
