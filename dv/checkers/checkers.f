@@ -11,6 +11,7 @@ mrt_fault_log_model.sv
 mrt_isense_chk.sv
 mrt_ontime_chk.sv
 mrt_ontime_formal_chk.sv
+mrt_ontime_phase_model.sv
 mrt_ref_chk.sv
 mrt_regs_chk.sv
 mrt_seq_chk.sv

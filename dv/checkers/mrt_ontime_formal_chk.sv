@@ -20,24 +20,7 @@ module mrt_ontime_formal_chk
     input logic               armed_i
 );
 
-  localparam int unsigned SpecW = TonW + 3;
   localparam int unsigned AgeW = CoarseW + 1;
-  localparam logic signed [SpecW-1:0] SpecTop = SpecW'(TonMax);
-  localparam logic [CoarseW:0] CoarseTop = {1'b0, {CoarseW{1'b1}}};
-
-  logic signed [  SpecW-1:0] spec_floor;
-  logic signed [  SpecW-1:0] spec_fine_sum;
-  logic signed [  SpecW-1:0] spec_coarse_sum;
-  // The fine count takes only the coarse bits of the clamped on-time
-  // verilator lint_off UNUSEDSIGNAL
-  logic signed [  SpecW-1:0] spec_fine_ton;
-  // verilator lint_on UNUSEDSIGNAL
-  logic signed [  SpecW-1:0] spec_coarse_ton;
-  logic        [  CoarseW:0] spec_coarse_round;
-  logic        [CoarseW-1:0] spec_fine_count;
-  logic        [CoarseW-1:0] spec_coarse_count;
-  logic        [CoarseW-1:0] spec_fine_count_q;
-  logic        [CoarseW-1:0] spec_coarse_count_q;
 
   logic                      start;
   logic                      model_busy_q;
@@ -50,69 +33,32 @@ module mrt_ontime_formal_chk
   logic                      model_done_q;
   logic                      model_fine_clear;
 
-  // Form both counts as the interface specification gives them
-  assign spec_floor = SpecW'({min_on_i, TapW'(0)});
-  assign spec_fine_sum = SpecW'(base_i) + SpecW'(signed'(balance_i)) - SpecW'(offset_i);
-  assign spec_coarse_sum = SpecW'(base_i) + SpecW'(signed'(balance_i));
-
-  always_comb begin
-    spec_fine_ton = spec_fine_sum;
-    if (spec_fine_sum < spec_floor) begin
-      spec_fine_ton = spec_floor;
-    end else if (spec_fine_sum > SpecTop) begin
-      spec_fine_ton = SpecTop;
-    end
-    spec_coarse_ton = spec_coarse_sum;
-    if (spec_coarse_sum < spec_floor) begin
-      spec_coarse_ton = spec_floor;
-    end else if (spec_coarse_sum > SpecTop) begin
-      spec_coarse_ton = SpecTop;
-    end
-  end
-
-  assign spec_fine_count = spec_fine_ton[TonW-1:TapW];
-  assign spec_coarse_round = (CoarseW + 1)'((spec_coarse_ton + SpecW'(8)) >>> TapW);
-  assign spec_coarse_count = (spec_coarse_round > CoarseTop) ? CoarseTop[CoarseW-1:0] :
-      spec_coarse_round[CoarseW-1:0];
-
-  // Take the counts from the cycle before the start
-  always_ff @(posedge clk_i) begin
-    spec_fine_count_q   <= spec_fine_count;
-    spec_coarse_count_q <= spec_coarse_count;
-  end
-
-  // Age each pulse from the edge that sets its flop
+  // Take a start only at an idle phase
   assign start = start_i && !model_busy_q;
-  assign model_clear_age = AgeW'(model_count_q) + (model_fine_q ? AgeW'(2) : AgeW'(0));
-  assign model_last_age = AgeW'(model_count_q) + AgeW'(3);
-  assign model_fine_clear = model_on_q && model_fine_q && stages_enable_i &&
-      (model_age_q + 1'b1 == model_clear_age);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_busy_q  <= 1'b0;
-      model_fine_q  <= 1'b0;
-      model_count_q <= CoarseW'(1);
-      model_age_q   <= '0;
-      model_on_q    <= 1'b0;
-      model_done_q  <= 1'b0;
-    end else begin
-      model_done_q <= model_busy_q && (model_age_q == model_last_age);
-      if (start) begin
-        model_busy_q  <= 1'b1;
-        model_fine_q  <= fine_mode_i;
-        model_count_q <= fine_mode_i ? spec_fine_count_q : spec_coarse_count_q;
-        model_age_q   <= '0;
-        model_on_q    <= stages_enable_i;
-      end else if (model_busy_q) begin
-        model_busy_q <= (model_age_q != model_last_age);
-        model_age_q  <= model_age_q + 1'b1;
-        if (!stages_enable_i || (model_age_q + 1'b1 == model_clear_age)) begin
-          model_on_q <= 1'b0;
-        end
-      end
-    end
-  end
+  // Run the reference model
+  mrt_ontime_phase_model u_model (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .base_i         (base_i),
+      .min_on_i       (min_on_i),
+      .balance_i      (balance_i),
+      .offset_i       (offset_i),
+      .start_i        (start),
+      .fine_mode_i    (fine_mode_i),
+      .stages_enable_i(stages_enable_i),
+      .fine_count_o   (),
+      .coarse_count_o (),
+      .busy_o         (model_busy_q),
+      .fine_o         (model_fine_q),
+      .count_o        (model_count_q),
+      .age_o          (model_age_q),
+      .clear_age_o    (model_clear_age),
+      .last_age_o     (model_last_age),
+      .on_o           (model_on_q),
+      .done_o         (model_done_q),
+      .fine_clear_o   (model_fine_clear)
+  );
 
   default clocking cb @(posedge clk_i);
   endclocking

@@ -22,8 +22,8 @@ timeout 300
 smtbmc yices
 
 [script]
-check: read_slang -D MRT_PULSE_CHECK mrt_pkg.sv mrt_sync.sv mrt_pulse_gate.sv mrt_ontime_phase.sv mrt_ontime_phase_props.sv --top mrt_ontime_phase_props
-reach: read_slang -D MRT_PULSE_REACH mrt_pkg.sv mrt_sync.sv mrt_pulse_gate.sv mrt_ontime_phase.sv mrt_ontime_phase_props.sv --top mrt_ontime_phase_props
+check: read_slang -D MRT_PULSE_CHECK mrt_pkg.sv mrt_sync.sv mrt_pulse_gate.sv mrt_ontime_phase.sv mrt_ontime_phase_model.sv mrt_ontime_phase_props.sv --top mrt_ontime_phase_props
+reach: read_slang -D MRT_PULSE_REACH mrt_pkg.sv mrt_sync.sv mrt_pulse_gate.sv mrt_ontime_phase.sv mrt_ontime_phase_model.sv mrt_ontime_phase_props.sv --top mrt_ontime_phase_props
 prep -top mrt_ontime_phase_props
 
 [files]
@@ -31,4 +31,5 @@ $MRT_RTL_ROOT/pkg/mrt_pkg.sv
 $MRT_RTL_ROOT/common/mrt_sync.sv
 $MRT_RTL_ROOT/common/mrt_pulse_gate.sv
 $MRT_RTL_ROOT/ontime/mrt_ontime_phase.sv
+dv/checkers/mrt_ontime_phase_model.sv
 dv/formal/mrt_ontime_phase_props.sv

@@ -32,8 +32,10 @@ CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_chk.sv)
 CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_bind.svh)
 CHECKER_FLAGS := $(if $(and $(CHECKER),$(CHECKER_BIND)),+define+MRT_ONTIME_BIND +incdir+$(CHECKER_DIR) $(CHECKER),)
 FORMAL_CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_formal_chk.sv)
+FORMAL_MODEL := $(wildcard $(CHECKER_DIR)/mrt_ontime_phase_model.sv)
 FORMAL_CHECKER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_formal_bind.svh)
-FORMAL_CHECKER_FILES := $(if $(and $(FORMAL_CHECKER),$(FORMAL_CHECKER_BIND)),$(FORMAL_CHECKER) $(FORMAL_CHECKER_BIND),)
+FORMAL_CHECKER_FILES := $(if $(and $(FORMAL_CHECKER),$(FORMAL_MODEL),$(FORMAL_CHECKER_BIND)),$(FORMAL_MODEL) $(FORMAL_CHECKER) \
+  $(FORMAL_CHECKER_BIND),)
 
 # Cover points and their bind, read as a source of their own
 COVER := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover.sv)
