@@ -4,22 +4,9 @@
 # The RTL comes from $(MRT_RTL_ROOT) and everything built lands in
 # $(MRT_BUILD_ROOT)/tb_cal. MRT_COVERAGE=1 adds line and branch coverage.
 
-SHELL := bash
-.SHELLFLAGS := -eu -o pipefail -c
-.DELETE_ON_ERROR:
-
-MRT_RTL_ROOT ?= $(CURDIR)/rtl
-MRT_BUILD_ROOT ?= $(CURDIR)/build
-MRT_COVERAGE ?= 0
-VERILATOR ?= verilator
-JOBS ?= $(shell nproc)
-
-TB_DIR := $(CURDIR)/dv/tb/cal
-SIM_DIR := $(CURDIR)/dv/sim
-MODEL_DIR := $(CURDIR)/dv/model
-CHECKER_DIR := $(CURDIR)/dv/checkers
-BUILD_DIR := $(MRT_BUILD_ROOT)/tb_cal
-BINARY := $(BUILD_DIR)/Vmrt_cal_tb
+UNIT := cal
+INCLUDE_DIRS = $(SIM_DIR) $(MODEL_DIR)
+include $(CURDIR)/dv/tb/common/unit.mk
 
 # Unit sources: packages and wrappers, the calibration engine, the testbench top
 RTL_SOURCES := $(wildcard $(MRT_RTL_ROOT)/pkg/*.sv $(MRT_RTL_ROOT)/common/*.sv $(MRT_RTL_ROOT)/cal/*.sv)
@@ -27,7 +14,7 @@ TB_SOURCES := $(TB_DIR)/mrt_cal_tb.sv
 CPP_SOURCES := $(TB_DIR)/tb_cal.cpp $(TB_DIR)/cal_bench.cpp $(TB_DIR)/cal_model.cpp $(TB_DIR)/cal_cases.cpp \
   $(SIM_DIR)/delay_line.cpp
 CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(SIM_DIR)/delay_line.h $(SIM_DIR)/random.h $(SIM_DIR)/sim_options.h \
-  $(MODEL_DIR)/mrt_check.h
+  $(MODEL_DIR)/mrt_check.h $(COMMON_HEADERS)
 
 # Bound checker, when its files exist
 CHECKER := $(wildcard $(CHECKER_DIR)/mrt_cal_chk.sv)
@@ -40,12 +27,6 @@ COVER := $(wildcard $(CHECKER_DIR)/mrt_cal_sar_cover.sv $(CHECKER_DIR)/mrt_cal_t
 COVER_BIND := $(wildcard $(CHECKER_DIR)/mrt_cal_cover_bind.svh)
 COVER_SOURCES := $(if $(and $(COVER),$(COVER_BIND)),$(COVER) $(COVER_BIND),)
 
-COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
-
-VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module mrt_cal_tb --Mdir $(BUILD_DIR) \
-  -o Vmrt_cal_tb --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS "-O2 -std=c++17 -I$(TB_DIR) -I$(SIM_DIR) -I$(MODEL_DIR)" $(COVERAGE_FLAGS)
-
 .PHONY: all check-sources
 
 all: $(BINARY)
@@ -55,7 +36,7 @@ check-sources:
 	  { echo "tb_cal: $(MRT_RTL_ROOT)/cal/mrt_cal.sv does not exist yet"; exit 1; }
 
 $(BINARY): $(RTL_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) $(CPP_HEADERS) $(CHECKER) $(CHECKER_BIND) \
-    $(COVER_SOURCES) $(TB_DIR)/Makefile | check-sources
+    $(COVER_SOURCES) $(TB_DIR)/Makefile $(COMMON_DIR)/unit.mk | check-sources
 	@mkdir -p $(BUILD_DIR)
 	@echo "tb_cal: verilating into $(BUILD_DIR)"
 	@$(VERILATOR) $(VERILATOR_FLAGS) $(CURDIR)/lint/verilator.vlt \

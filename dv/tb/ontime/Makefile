@@ -4,28 +4,16 @@
 # The RTL comes from $(MRT_RTL_ROOT) and everything built lands in
 # $(MRT_BUILD_ROOT)/tb_ontime. MRT_COVERAGE=1 adds line and branch coverage.
 
-SHELL := bash
-.SHELLFLAGS := -eu -o pipefail -c
-.DELETE_ON_ERROR:
-
-MRT_RTL_ROOT ?= $(CURDIR)/rtl
-MRT_BUILD_ROOT ?= $(CURDIR)/build
-MRT_COVERAGE ?= 0
-VERILATOR ?= verilator
-JOBS ?= $(shell nproc)
-
-TB_DIR := $(CURDIR)/dv/tb/ontime
-MODEL_DIR := $(CURDIR)/dv/model
-CHECKER_DIR := $(CURDIR)/dv/checkers
-BUILD_DIR := $(MRT_BUILD_ROOT)/tb_ontime
-BINARY := $(BUILD_DIR)/Vmrt_ontime_tb
+UNIT := ontime
+INCLUDE_DIRS = $(MODEL_DIR)
+include $(CURDIR)/dv/tb/common/unit.mk
 
 # Unit sources: packages and wrappers, the on-time generator, the testbench top
 RTL_SOURCES := $(wildcard $(MRT_RTL_ROOT)/pkg/*.sv $(MRT_RTL_ROOT)/common/*.sv $(MRT_RTL_ROOT)/ontime/*.sv)
 TB_SOURCES := $(TB_DIR)/mrt_ontime_tb.sv
 CPP_SOURCES := $(TB_DIR)/tb_ontime.cpp $(TB_DIR)/ontime_bench.cpp $(TB_DIR)/ontime_checker.cpp \
   $(TB_DIR)/ontime_cases.cpp $(MODEL_DIR)/mrt_ton.cpp
-CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/mrt_ton.h $(MODEL_DIR)/mrt_check.h
+CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/mrt_ton.h $(MODEL_DIR)/mrt_check.h $(COMMON_HEADERS)
 
 # Bound checkers, when their files exist
 CHECKER := $(wildcard $(CHECKER_DIR)/mrt_ontime_chk.sv)
@@ -42,12 +30,6 @@ COVER := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover.sv)
 COVER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover_bind.svh)
 COVER_SOURCES := $(if $(and $(COVER),$(COVER_BIND)),$(COVER) $(COVER_BIND),)
 
-COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
-
-VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --top-module mrt_ontime_tb --Mdir $(BUILD_DIR) \
-  -o Vmrt_ontime_tb --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS "-O2 -std=c++17 -I$(TB_DIR) -I$(MODEL_DIR)" $(COVERAGE_FLAGS)
-
 .PHONY: all check-sources
 
 all: $(BINARY)
@@ -57,7 +39,7 @@ check-sources:
 	  { echo "tb_ontime: $(MRT_RTL_ROOT)/ontime/mrt_ontime.sv does not exist yet"; exit 1; }
 
 $(BINARY): $(RTL_SOURCES) $(TB_SOURCES) $(CPP_SOURCES) $(CPP_HEADERS) $(CHECKER) $(CHECKER_BIND) \
-    $(FORMAL_CHECKER_FILES) $(COVER_SOURCES) $(TB_DIR)/Makefile | check-sources
+    $(FORMAL_CHECKER_FILES) $(COVER_SOURCES) $(TB_DIR)/Makefile $(COMMON_DIR)/unit.mk | check-sources
 	@mkdir -p $(BUILD_DIR)
 	@echo "tb_ontime: verilating into $(BUILD_DIR)"
 	@$(VERILATOR) $(VERILATOR_FLAGS) $(CURDIR)/lint/verilator.vlt \

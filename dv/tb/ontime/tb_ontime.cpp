@@ -2,18 +2,14 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <iostream>
 #include <memory>
 #include <string>
 
 #include "Vmrt_ontime_tb.h"
 #include "ontime_cases.h"
+#include "unit_main.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 namespace {
 
@@ -53,44 +49,12 @@ int run_case(const Case& item, uint64_t seed, int argc, char** argv) {
   std::printf("case %s: %llu cycles, %llu pulses scored, %d failing checks\n", item.name.c_str(),
               (unsigned long long)bench.edge(), (unsigned long long)checker.pulses_scored(), failures);
 
-#if VM_COVERAGE
-  if (const char* folder = std::getenv("MRT_COVERAGE_DIR")) {
-    const char* name = std::getenv("MRT_TEST_NAME");
-    const std::string path = std::string(folder) + "/" + (name ? name : ("tb_ontime_" + item.name)) + ".dat";
-    context->coveragep()->write(path.c_str());
-  }
-#endif
+  mrt::tb::write_coverage(context.get(), "tb_ontime_" + item.name);
   return failures;
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string selected = "all";
-  uint64_t seed = 1;
-  for (int index = 1; index < argc; ++index) {
-    if (std::strcmp(argv[index], "--case") == 0 && index + 1 < argc) {
-      selected = argv[++index];
-    } else if (std::strcmp(argv[index], "--seed") == 0 && index + 1 < argc) {
-      seed = std::strtoull(argv[++index], nullptr, 0);
-    } else if (argv[index][0] != '+') {
-      std::printf("usage: tb_ontime [--case NAME|all] [--seed N] [+verilator+rand+reset+2]\n");
-      std::printf("TEST FAILED\n");
-      return 2;
-    }
-  }
-
-  int failures = 0;
-  int ran = 0;
-  for (const auto& item : mrt::tb::cases()) {
-    if (selected != "all" && selected != item.name) continue;
-    failures += run_case(item, seed, argc, argv);
-    ++ran;
-  }
-  if (ran == 0) {
-    std::printf("no case named %s\n", selected.c_str());
-    failures = 1;
-  }
-  std::printf(failures == 0 ? "TEST PASSED\n" : "TEST FAILED\n");
-  return failures == 0 ? 0 : 1;
+  return mrt::tb::unit_main("tb_ontime", mrt::tb::cases(), run_case, argc, argv);
 }
