@@ -98,6 +98,13 @@ void expect_pass(Context& ctx, uint32_t lines, const std::string& what) {
   }
 }
 
+// Power up, start the rail and wait for regulation
+void reach_regulation(Context& ctx) {
+  power_on(ctx);
+  start_rail(ctx);
+  regulate(ctx);
+}
+
 // Every result of a line carries this cause until the give-up, inside the budget
 void expect_give_up(Context& ctx, int line, int cause, uint64_t from_cycle, uint64_t budget) {
   wait_for(ctx, [&] { return ctx.model.gave_up_cycle(line) > from_cycle; }, budget * 2,
@@ -256,9 +263,7 @@ void ramp_case(Context& ctx) {
   const int coarse = 2;
   const int recal = 6;
   bench.ring(coarse).faults.stuck = true;
-  power_on(ctx);
-  start_rail(ctx);
-  regulate(ctx);
+  reach_regulation(ctx);
   const uint64_t now = bench.now_ps();
   bench.temp.points = {{now, 25.0}, {now + 700 * kPsPerUs, 95.0}, {now + 1400 * kPsPerUs, 25.0}};
   progress(ctx, "temperature 25 C to 95 C and back over 1.4 ms, phase 2 coarse-only");
@@ -403,9 +408,7 @@ std::vector<Case> build_cases() {
   list.push_back({"replica_ramp", 1000000, 0.35, [](Context& ctx) { ramp_case(ctx); }});
   list.push_back({"replica_glitch", 400000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     int64_t window = next_tracking_window(ctx) + 2;
                     glitch_window(ctx, kReplica, window, 3);
                     glitch_window(ctx, kReplica, window + 2, 10);
@@ -425,9 +428,7 @@ std::vector<Case> build_cases() {
                   }});
   list.push_back({"replica_drift", 1000000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     const uint64_t now = bench.now_ps();
                     bench.temp.points = {{now, 25.0}, {now + 1800 * kPsPerUs, 145.0}};
                     progress(ctx, "temperature 25 C to 145 C over 1.8 ms, 1.5 times the usual drift");
@@ -449,9 +450,7 @@ std::vector<Case> build_cases() {
                   0.0015});
   list.push_back({"replica_freeze", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     const int64_t first = next_tracking_window(ctx);
                     for (int64_t window = first; window < first + 80; window += 2) {
                       glitch_window(ctx, kReplica, window, 8);
@@ -475,9 +474,7 @@ std::vector<Case> build_cases() {
                     bench.pulse_cycles = 400;
                     bench.off_min_cycles = 6;
                     bench.off_max_cycles = 12;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     const uint64_t now = bench.now_ps();
                     bench.temp.points = {{now, 25.0}, {now + 600 * kPsPerUs, 90.0}};
                     progress(ctx, "pulses of 400 cycles, temperature 25 C to 90 C over 600 us");
@@ -539,9 +536,7 @@ std::vector<Case> build_cases() {
                     const int coarse = 5;
                     bench.ring(coarse).faults.stuck = true;
                     bench.ring(coarse).faults.stuck_until_ps = 60 * kPsPerUs;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     bench.run_cycles(20 * kCyclesPerUs);
                     ctx.expect.score(!(bench.in.fine_mode >> coarse & 1u), "phase 5 in fine mode after giving up");
                     const size_t before = ctx.model.results_of(0).size();
@@ -582,9 +577,7 @@ std::vector<Case> build_cases() {
   list.push_back({"recover_transient", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 4;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     bench.run_cycles(4000);
                     ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 4 not in fine mode before the fallback");
                     bench.fallback(phase);
@@ -602,9 +595,7 @@ std::vector<Case> build_cases() {
   list.push_back({"recover_stopped", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 1;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     bench.run_cycles(4000);
                     bench.ring(phase).faults.stuck = true;
                     bench.ring(phase).faults.stuck_at_ps = bench.now_ps();
@@ -620,9 +611,7 @@ std::vector<Case> build_cases() {
   list.push_back({"recal_strobe", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 7;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     bench.run_cycles(2000);
                     const size_t before = ctx.model.results_of(phase).size();
                     bench.shed(phase);
@@ -642,9 +631,7 @@ std::vector<Case> build_cases() {
   list.push_back({"add_abort_fine", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 6;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     bench.run_cycles(2000);
                     const int good = bench.out().trim[phase];
                     bench.shed(phase);
@@ -706,9 +693,7 @@ std::vector<Case> build_cases() {
   list.push_back({"deltas_out_of_rotation", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 3;
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     bench.run_cycles(2000);
                     const size_t before = ctx.model.results_of(phase).size();
                     bench.shed(phase);
@@ -738,9 +723,7 @@ std::vector<Case> build_cases() {
   list.push_back({"random_events", 1200000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     std::mt19937_64 random(ctx.seed * 1009 + 17);
-                    power_on(ctx);
-                    start_rail(ctx);
-                    regulate(ctx);
+                    reach_regulation(ctx);
                     const uint64_t now = bench.now_ps();
                     bench.temp.points = {{now, 25.0}, {now + 1200 * kPsPerUs, 85.0}};
                     progress(ctx, "random events for 1.2 ms, temperature 25 C to 85 C");
