@@ -383,8 +383,20 @@ void CalBench::plan_cycle() {
     }
     if (answer_at_[line] >= 0 && static_cast<uint64_t>(answer_at_[line]) == now) {
       (answer_give_up_[line] ? in.give_up : in.retry) |= bit;
+      if (!answer_give_up_[line] && in.rail_state != kRailCalibrate) retry_waiting_[line] = true;
       answer_at_[line] = -1;
     }
+    if (out_.busy & bit) retry_waiting_[line] = false;
+  }
+
+  // Restart the retry count of a line whose held retry the rail stop drops
+  const int rail = in.rail_state;
+  const bool rail_stop = rail != answered_rail_ && (rail == kRailOff || rail == kRailFaultOff ||
+                                                    rail == kRailHiccupWait || rail == kRailLatched);
+  answered_rail_ = rail;
+  for (int line = 0; line < kLines; ++line) {
+    if (rail_stop && retry_waiting_[line]) fails_in_row_[line] = 0;
+    if (rail_stop || rail == kRailCalibrate) retry_waiting_[line] = false;
   }
   for (int phase = 0; phase < kPhases; ++phase) {
     const uint32_t bit = 1u << phase;
@@ -473,6 +485,7 @@ void CalBench::assert_reset() {
   in = fresh;
   fails_in_row_.fill(0);
   answer_at_.fill(-1);
+  retry_waiting_.fill(false);
   fine_pending_.fill(false);
   for (auto& play : play_) play = PhasePlay{};
   apply_inputs();

@@ -27,7 +27,15 @@ constexpr int kGapCycles = 64;
 constexpr int kFrameCycles = kWindowCycles + kGapCycles;
 constexpr uint64_t kNeverPs = UINT64_MAX;
 
-enum RailState { kRailOff = 0, kRailCalibrate = 1, kRailSoftstart = 2, kRailRegulate = 3 };
+enum RailState {
+  kRailOff = 0,
+  kRailCalibrate = 1,
+  kRailSoftstart = 2,
+  kRailRegulate = 3,
+  kRailFaultOff = 4,
+  kRailHiccupWait = 5,
+  kRailLatched = 6
+};
 enum Takeout { kTakeoutIn = 0, kTakeoutDrain = 1, kTakeoutOut = 2, kTakeoutRecal = 3 };
 
 // CAL_CFG, CAL_TARGET and CAL_LIMITS at their reset values
@@ -249,6 +257,8 @@ class CalBench {
   std::array<int, kLines> fails_in_row_{};
   std::array<int64_t, kLines> answer_at_{};
   std::array<bool, kLines> answer_give_up_{};
+  std::array<bool, kLines> retry_waiting_{};
+  int answered_rail_ = kRailOff;
   std::array<bool, kPhases> fine_pending_{};
   std::array<uint32_t, 4> ring_sync_{};
 

@@ -14,6 +14,9 @@ namespace {
 constexpr uint64_t kCyclesPerUs = 400;
 constexpr uint64_t kStartupBudget = 1000 * kCyclesPerUs;
 constexpr uint64_t kGiveUpBudget = 50 * kCyclesPerUs;
+
+// Outside CALIBRATE each of the three retries waits up to two windows for its start
+constexpr uint64_t kHeldGiveUpBudget = kGiveUpBudget + 3 * 2 * kFrameCycles;
 constexpr uint32_t kAllLines = (1u << kLines) - 1u;
 constexpr uint64_t kPsPerUs = 1000000;
 
@@ -572,7 +575,7 @@ std::vector<Case> build_cases() {
                     const uint64_t from = bench.cycle();
                     bench.cal_ctrl(0x007);
                     wait_for(ctx, [&] { return bench.out().busy == 0x007; }, 4, "attempts");
-                    expect_give_up(ctx, 2, kCauseRunaway, from, kGiveUpBudget);
+                    expect_give_up(ctx, 2, kCauseRunaway, from, kHeldGiveUpBudget);
                     wait_for(ctx, [&] { return (bench.out().busy & 0x003) == 0; }, kStartupBudget, "end of the attempts");
                     bench.run_cycles(16);
                     expect_pass(ctx, 0x003, "rings at and below 400 MHz");
@@ -610,10 +613,46 @@ std::vector<Case> build_cases() {
                     bench.ring(phase).faults.stuck_at_ps = bench.now_ps();
                     bench.fallback(phase);
                     progress(ctx, "line 1 stopped, fallback of phase 1 with a recovery start");
-                    expect_give_up(ctx, phase, kCauseStopped, bench.cycle(), kGiveUpBudget);
+                    expect_give_up(ctx, phase, kCauseStopped, bench.cycle(), kHeldGiveUpBudget);
                     bench.run_cycles(2000);
                     ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 1 in fine mode after giving up");
                     ctx.expect.score(!(bench.out().busy >> phase & 1u), "phase 1 still calibrating after giving up");
+                  }});
+
+  // A held retry dropped by a rail stop, and the retry count after it
+  list.push_back({"held_retry_drop", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 1;
+                    power_on(ctx);
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(4000);
+                    bench.ring(phase).faults.stuck = true;
+                    bench.ring(phase).faults.stuck_at_ps = bench.now_ps();
+                    bench.fallback(phase);
+                    progress(ctx, "line 1 stopped, fallback of phase 1 with a recovery start");
+                    wait_for(ctx, [&] { return ctx.model.retry_held(phase); }, 4000, "held retry of line 1");
+                    bench.run_cycles(1000);
+                    ctx.expect.score(!(bench.out().busy >> phase & 1u), "phase 1 busy while its retry is held");
+
+                    // Stop the rail while the retry waits for its window
+                    const size_t before = ctx.model.results_of(phase).size();
+                    bench.rail(kRailFaultOff);
+                    progress(ctx, "rail to FAULT_OFF with the retry of line 1 held");
+                    bool started = false;
+                    bench.run_until([&] { return started = started || (bench.out().busy >> phase & 1u); },
+                                    3 * kFrameCycles);
+                    ctx.expect.score(!started && ctx.model.results_of(phase).size() == before,
+                                     "held retry of line 1 started after the rail stop");
+                    ctx.expect.score(!(bench.out().busy >> phase & 1u) && !bench.out().table[phase].gave_up,
+                                     format("line 1 after the drop: busy %lld gave_up %lld",
+                                            bench.out().busy >> phase & 1u, bench.out().table[phase].gave_up));
+                    ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 1 in fine mode after the drop");
+
+                    // Start the line again, which must take four failures to give up
+                    bench.cal_ctrl(1u << phase);
+                    progress(ctx, "CAL_CTRL start on line 1 with the rail in FAULT_OFF");
+                    expect_give_up(ctx, phase, kCauseStopped, bench.cycle(), kHeldGiveUpBudget);
                   }});
 
   // Recalibration of a phase taken out, then its return
@@ -678,7 +717,8 @@ std::vector<Case> build_cases() {
                     ctx.expect.score(glitch_verify(ctx, phase, 1, 10), "verify window of phase 5 not placed");
                     wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
                     regulate(ctx);
-                    bench.run_cycles(100);
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 2 * kFrameCycles + 400,
+                             "retry of phase 5");
                     ctx.expect.score(ctx.model.results_of(phase).size() == 1 && (bench.out().busy >> phase & 1u),
                                      "phase 5 not in its retry after one failed attempt");
                     bench.run_cycles(6000);

@@ -29,6 +29,13 @@ constexpr int kStallSlackAfter = 24;
 constexpr double kStepOverTwoPs = 1200.0;
 constexpr double kSpanMargin = 0.02;
 
+// A held retry's attempt may show BUSY a few cycles off the window start
+constexpr int64_t kHeldSlack = 3;
+
+bool rail_stopped(int state) {
+  return state == kRailOff || state == kRailFaultOff || state == kRailHiccupWait || state == kRailLatched;
+}
+
 // One legal end of an attempt
 struct Outcome {
   int cause = 0;
@@ -56,6 +63,8 @@ Model::Model(const CalBench& bench) : bench_(bench) {
   give_up_at_.fill(0);
   abort_check_at_.fill(0);
   last_reason_.fill(0);
+  held_.fill(false);
+  drop_due_.fill(0);
   for (int line = 0; line < kLines; ++line) {
     lines_[line].trims.push_back({0, 32});
     lines_[line].ring_en.push_back({0, false});
@@ -181,6 +190,39 @@ void Model::learn_gap(uint64_t cycle, int line) {
   }
 }
 
+void Model::hold_retry(int line, uint64_t answer) {
+  const int64_t a = static_cast<int64_t>(answer);
+  int64_t lo = a + kFrameCycles + 1;
+  int64_t hi = a + 2 * kFrameCycles;
+
+  // Try every grid the trim writes allow, with a cycle either side, as the
+  // window start in the answer's cycle does not count and may fall either way
+  if (phase_known_) {
+    lo = INT64_MAX;
+    hi = INT64_MIN;
+    for (int64_t gap = gap_lo_ - 2; gap <= gap_hi_ + 2; ++gap) {
+      const int64_t origin = gap + kGapCycles;
+      const int64_t behind = a - origin;
+      const int64_t frames = behind >= 0 ? behind / kFrameCycles : -((-behind + kFrameCycles - 1) / kFrameCycles);
+      const int64_t second = origin + (frames + 2) * kFrameCycles;
+      lo = std::min(lo, second);
+      hi = std::max(hi, second);
+    }
+  }
+  held_[line] = true;
+  held_answer_[line] = answer;
+  held_from_[line] = lo - kHeldSlack;
+  held_to_[line] = hi + kHeldSlack;
+}
+
+void Model::drop_retry(int line, uint64_t now) {
+  held_[line] = false;
+  retry_due_[line] = 0;
+  drop_due_[line] = now + 3;
+  lines_[line].fails_before = 0;
+  if (line < kPhases) awaiting_answer_[line] = false;
+}
+
 void Model::reset_seen(CalBench& bench) {
   reset_cycle_ = bench.cycle();
   phase_known_ = false;
@@ -205,6 +247,8 @@ void Model::reset_seen(CalBench& bench) {
   was_in_rotation_.fill(false);
   retry_due_.fill(0);
   give_up_at_.fill(0);
+  held_.fill(false);
+  drop_due_.fill(0);
 }
 
 void Model::observe(CalBench& bench) {
@@ -222,6 +266,7 @@ void Model::observe(CalBench& bench) {
     idle_history_.fill(0);
     empty_history_.fill(0);
     awaiting_answer_.fill(false);
+    prev_rail_ = sampled.rail_state;
     for (int line = 0; line < kLines; ++line) {
       if (lines_[line].trims.back().second != out.trim[line]) lines_[line].trims.push_back({now, out.trim[line]});
       if (lines_[line].ring_en.back().second != bit(out.ring_en, line)) {
@@ -246,8 +291,35 @@ void Model::observe(CalBench& bench) {
   }
 
   // Follow the fault manager's answers
+  const int rail = sampled.rail_state;
+  const bool rail_stop = rail_stopped(rail) && rail != prev_rail_;
+  prev_rail_ = rail;
   for (int line = 0; line < kLines; ++line) {
-    if (bit(sampled.retry, line)) retry_due_[line] = now + 2;
+    if (bit(sampled.retry, line)) {
+      if (rail_stop) {
+        drop_retry(line, now);
+      } else if (rail == kRailCalibrate) {
+        retry_due_[line] = now + 2;
+      } else {
+        hold_retry(line, now);
+      }
+    }
+    if (held_[line] && rail_stop) drop_retry(line, now);
+    if (held_[line] && rail == kRailCalibrate) {
+      held_[line] = false;
+      retry_due_[line] = now + 2;
+      last_reason_[line] = now;
+    }
+    if (held_[line] && bit(out.busy, line) && bit(prev.busy, line) && now >= held_answer_[line] + 2) {
+      retries.miss(where(line) + text("CAL_STATUS.BUSY high while the retry answered at %lld is held",
+                                      (long long)held_answer_[line]));
+      held_[line] = false;
+    }
+    if (held_[line] && static_cast<int64_t>(now) > held_to_[line]) {
+      retries.miss(where(line) + text("held retry answered at %lld not started by %lld", (long long)held_answer_[line],
+                                      (long long)held_to_[line]));
+      held_[line] = false;
+    }
     if (bit(sampled.give_up, line) && line < kPhases) awaiting_answer_[line] = false;
     if (bit(sampled.give_up, line)) {
       give_up_at_[line] = now;
@@ -272,7 +344,8 @@ void Model::observe(CalBench& bench) {
   if (sampled.rail_state == kRailOff) started_since_off_ = 0;
   for (int line = 0; line < kLines; ++line) {
     const bool phase_line = line < kPhases;
-    const bool reason = (sampled.cal_start && bit(sampled.cal_mask, line)) || bit(sampled.retry, line) ||
+    const bool at_once = bit(sampled.retry, line) && rail == kRailCalibrate;
+    const bool reason = (sampled.cal_start && bit(sampled.cal_mask, line)) || at_once ||
                         (phase_line && (bit(sampled.recal, line) || bit(sampled.recover, line)));
     if (reason) last_reason_[line] = now;
   }
@@ -283,7 +356,17 @@ void Model::observe(CalBench& bench) {
     if (!bit(prev.busy, line) && bit(out.busy, line)) {
       const bool wanted_at_startup = line == kReplica || bit(sampled.phase_en, line);
       const bool startup = sampled.rail_state == kRailCalibrate && wanted_at_startup && !bit(started_since_off_, line);
-      const bool reason = startup || (last_reason_[line] != 0 && now <= last_reason_[line] + kStartSlack);
+      bool held_start = false;
+      if (held_[line]) {
+        retries.score(static_cast<int64_t>(now) >= held_from_[line],
+                      where(line) + text("held retry answered at %lld started early, the model allows %lld..%lld",
+                                         (long long)held_answer_[line], (long long)held_from_[line],
+                                         (long long)held_to_[line]));
+        held_[line] = false;
+        held_start = true;
+      }
+      const bool reason =
+          startup || held_start || (last_reason_[line] != 0 && now <= last_reason_[line] + kStartSlack);
       starts.score(reason, where(line) + "attempt started with no startup, command, take-out, recovery or retry");
       started_since_off_ |= 1u << line;
       record.busy = true;
@@ -309,6 +392,8 @@ void Model::observe(CalBench& bench) {
   for (int line = 0; line < kLines; ++line) {
     if (bit(out.result_valid, line)) on_result(bench, line);
     if (bit(out.aborted, line)) {
+      attempt.score(lines_[line].busy || drop_due_[line] != 0,
+                    where(line) + "abort with no attempt running and no retry dropped");
       Result result;
       result.cycle = now;
       result.line = line;
@@ -321,6 +406,11 @@ void Model::observe(CalBench& bench) {
         restore_pending_[line] = true;
       }
       abort_check_at_[line] = now + 2;
+    }
+    if (drop_due_[line] != 0 && now == drop_due_[line]) {
+      retries.score(!bit(out.busy, line) && !out.table[line].gave_up,
+                    where(line) + "line busy or GAVE_UP set after the rail dropped its retry");
+      drop_due_[line] = 0;
     }
     if (abort_check_at_[line] != 0 && now == abort_check_at_[line]) {
       attempt.score(!bit(out.ring_en, line) && !bit(out.busy, line) && out.cause[line] == 0,

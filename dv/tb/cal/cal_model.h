@@ -76,6 +76,7 @@ class Model {
   std::vector<Result> results_of(int line) const;
   int64_t attempt_first_window(int line) const;
   bool line_busy(int line) const { return lines_[line].busy; }
+  bool retry_held(int line) const { return held_[line]; }
   uint64_t gave_up_cycle(int line) const { return gave_up_cycle_[line]; }
   int queued(int phase) const { return queued_[phase]; }
   bool tracking() const { return tracking_; }
@@ -133,6 +134,14 @@ class Model {
   std::array<uint64_t, kLines> last_reason_{};
   uint32_t started_since_off_ = 0;
 
+  // Retries held to a window start, and retries dropped by the rail
+  std::array<bool, kLines> held_{};
+  std::array<uint64_t, kLines> held_answer_{};
+  std::array<int64_t, kLines> held_from_{};
+  std::array<int64_t, kLines> held_to_{};
+  std::array<uint64_t, kLines> drop_due_{};
+  int prev_rail_ = kRailOff;
+
   bool phase_known_ = false;
   int64_t gap_lo_ = 0;
   int64_t gap_hi_ = 0;
@@ -152,6 +161,8 @@ class Model {
   int trim_at(int line, uint64_t cycle) const;
   uint64_t first_enable(int line, uint64_t from, uint64_t to) const;
   void learn_gap(uint64_t cycle, int line);
+  void hold_retry(int line, uint64_t answer);
+  void drop_retry(int line, uint64_t now);
   void judge_attempt(CalBench& bench, int line, uint64_t start, const Result& result);
   void judge_tracking_window(CalBench& bench, int64_t index);
   void on_result(CalBench& bench, int line);
