@@ -194,6 +194,9 @@ void Model::hold_retry(int line, uint64_t answer) {
   const int64_t a = static_cast<int64_t>(answer);
   int64_t lo = a + kFrameCycles + 1;
   int64_t hi = a + 2 * kFrameCycles;
+  int64_t early_hi = hi;
+  int64_t late_lo = lo;
+  std::vector<int64_t> seconds;
 
   // Try every grid the trim writes allow, with a cycle either side, as the
   // window start in the answer's cycle does not count and may fall either way
@@ -207,12 +210,26 @@ void Model::hold_retry(int line, uint64_t answer) {
       const int64_t second = origin + (frames + 2) * kFrameCycles;
       lo = std::min(lo, second);
       hi = std::max(hi, second);
+      seconds.push_back(second);
+    }
+
+    // An answer near a window start leaves two short spans a frame apart, not the cycles between them
+    early_hi = lo;
+    late_lo = hi;
+    for (int64_t second : seconds) {
+      if (second < lo + kFrameCycles / 2) {
+        early_hi = std::max(early_hi, second);
+      } else {
+        late_lo = std::min(late_lo, second);
+      }
     }
   }
   held_[line] = true;
   held_answer_[line] = answer;
   held_from_[line] = lo - kHeldSlack;
   held_to_[line] = hi + kHeldSlack;
+  held_late_from_[line] = early_hi < late_lo ? late_lo - kHeldSlack : held_from_[line];
+  held_early_to_[line] = early_hi + kHeldSlack;
 }
 
 void Model::drop_retry(int line, uint64_t now) {
@@ -358,10 +375,13 @@ void Model::observe(CalBench& bench) {
       const bool startup = sampled.rail_state == kRailCalibrate && wanted_at_startup && !bit(started_since_off_, line);
       bool held_start = false;
       if (held_[line]) {
-        retries.score(static_cast<int64_t>(now) >= held_from_[line],
-                      where(line) + text("held retry answered at %lld started early, the model allows %lld..%lld",
-                                         (long long)held_answer_[line], (long long)held_from_[line],
-                                         (long long)held_to_[line]));
+        const int64_t at = static_cast<int64_t>(now);
+        const bool in_span = (at >= held_from_[line] && at <= held_early_to_[line]) || at >= held_late_from_[line];
+        retries.score(in_span, where(line) + text("held retry answered at %lld started off its window start, the "
+                                                  "model allows %lld..%lld or %lld..",
+                                                  (long long)held_answer_[line], (long long)held_from_[line],
+                                                  (long long)held_early_to_[line], (long long)held_late_from_[line]) +
+                                   text("%lld", (long long)held_to_[line]));
         held_[line] = false;
         held_start = true;
       }

@@ -139,6 +139,8 @@ class Model {
   std::array<uint64_t, kLines> held_answer_{};
   std::array<int64_t, kLines> held_from_{};
   std::array<int64_t, kLines> held_to_{};
+  std::array<int64_t, kLines> held_late_from_{};
+  std::array<int64_t, kLines> held_early_to_{};
   std::array<uint64_t, kLines> drop_due_{};
   int prev_rail_ = kRailOff;
 
