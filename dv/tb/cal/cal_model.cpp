@@ -13,9 +13,13 @@ namespace {
 
 constexpr int kHealthCycles = 256;
 
-// The specification leaves open how long after the ring enable the health
-// check starts, so the model accepts up to 48 cycles for the ring domain to
-// leave reset and its count to reach the core.
+// The health count runs from edge R+31 to R+287 after the ring enable at R.
+// Its span is taken a few cycles either side of R+31 because the two-flop
+// synchronizer and the ring's free phase blur the first counted edge.
+constexpr int kHealthFirst = 31;
+constexpr int kHealthBlur = 4;
+
+// Results and stall detection may land this long after the health check
 constexpr int kHealthSettle = 48;
 
 // An attempt may start a few cycles after the strobe that asked for it
@@ -571,8 +575,8 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
     const int64_t fast = std::max<int64_t>(enable, static_cast<int64_t>(ring.faults.fast_at_ps / kPeriodPs));
     add(kCauseRunaway, fast, fast + 40, 32, true, true);
   }
-  const Span early = cycles_span(bench, line, 32, enable + 4, kHealthCycles);
-  const Span late = cycles_span(bench, line, 32, enable + kHealthSettle, kHealthCycles);
+  const Span early = cycles_span(bench, line, 32, enable + kHealthFirst - kHealthBlur, kHealthCycles);
+  const Span late = cycles_span(bench, line, 32, enable + kHealthFirst + kHealthBlur, kHealthCycles);
   const Span health{std::min(early.lo, late.lo), std::max(early.hi, late.hi)};
   const int health_min = cfg.min_count / 16;
   const int health_max = cfg.max_count / 16;
