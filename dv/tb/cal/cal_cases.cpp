@@ -634,6 +634,11 @@ std::vector<Case> build_cases() {
                     wait_for(ctx, [&] { return ctx.model.retry_held(phase); }, 4000, "held retry of line 1");
                     bench.run_cycles(1000);
                     ctx.expect.score(!(bench.out().busy >> phase & 1u), "phase 1 busy while its retry is held");
+                    bench.cal_ctrl(1u << phase);
+                    progress(ctx, "CAL_CTRL start on line 1 while its retry is held");
+                    bench.run_cycles(400);
+                    ctx.expect.score(!(bench.out().busy >> phase & 1u) && ctx.model.retry_held(phase),
+                                     "CAL_CTRL start took effect on line 1 while its retry was held");
 
                     // Stop the rail while the retry waits for its window
                     const size_t before = ctx.model.results_of(phase).size();
