@@ -105,7 +105,8 @@ because the feature or the test is not built yet.
      - ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse``
      - written, the second fails its rail window (a known issue)
    * - Held background retry dropped when the rail stops or hiccups
-     - ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``
+     - ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``,
+       ``tb_cal_held_retry_drop``
      - written
    * - Stopped or runaway ring at startup out of retries within 50 us
      - ``top_fault_runaway_startup``
