@@ -40,6 +40,8 @@ at its ports and registers is specified in `doc/interface.rst`.
   two-term synthetic ramp and a hold-off trigger, sample to PWM in 6 cycles.
 - Round-robin sequencer with a pending trigger that only a start clears,
   minimum off-time, boost overlap, and phase add and shed with hysteresis.
+  One take-out state per phase serves shedding and PHASE_EN alike, so
+  PHASE_EN can change while the rail runs and no pulse is ever cut.
 - On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, rounded to
   a fine LSB, per-phase balance correction and insertion offset, pulse cut at
   C + 2 and an end-of-pulse verdict at C + 4.
@@ -48,7 +50,9 @@ at its ports and registers is specified in `doc/interface.rst`.
   bracket and distance limits, replica tracking and a trim hand-off of one
   LSB between pulses.
 - Fault manager with a 16-entry cause log, three retries, coarse-only
-  fallback with a background recovery attempt on the line, tracking freeze,
+  fallback with a background recovery attempt on the line (its retries a
+  window or two apart, so a phase recovers from a transient stop), tracking
+  freeze,
   and latch, shutdown or hiccup responses to overvoltage, undervoltage,
   overcurrent and over-temperature.
 - Current sense with offset and gain correction, a sharing loop and
@@ -65,7 +69,7 @@ at its ports and registers is specified in `doc/interface.rst`.
 | `rtl/` | RTL, one folder per unit, file list `rtl/mrt.f` |
 | `dv/sim/` | `mrt_sim`, the C++ bench with the plant and delay-line models |
 | `dv/model/` | transaction-level reference model |
-| `dv/tb/` | unit testbenches |
+| `dv/tb/` | unit testbenches of the calibration engine and the on-time generator |
 | `dv/checkers/` | bound assertion checkers |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/mutants/` | mutant table and scripts |
