@@ -137,9 +137,9 @@ with it. The targets are the requirements' figures.
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
-| Line and branch coverage of the RTL | 95.6 % of lines, 96.0 % of branches, no exclusion | 90 % | `make coverage` |
-| Test plan cover points | 82 of 111 hit in 35 tests (33 top-level, 2 on-time), 29 waived until their tests are written (`dv/tests/cover_waivers.txt`); not yet measured over every test | every point hit or waived with a reason | `dv/cover_report.py` on those tests run with `MRT_COVERAGE=1`; `make coverage` for all |
-| Mutants killed or proved equivalent | 20 killed, 6 proved equivalent by a bounded proof, the 4 survivors listed below | every one killed or proved equivalent, two waived at most | `make mutants` (rows m002 to m004, m007, m009, m011, m017 and m022 run one at a time with `dv/mutants/run.sh --one` and `--prove`) |
+| Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
+| Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
+| Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) shown equal by a miter for 8 cycles from reset, a bounded proof | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,686 cells, 6,762 um2; worst slack before layout +206 ps on the core clock, +1,659 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +149 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +168.8 ps (BC), worst hold slack +54.3 ps (WC) and +16.5 ps (BC); 48,608 cells without fill, 7,242 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
@@ -165,15 +165,15 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   pickable phase at once. Its take-out checks pass, and the same stimulus
   without the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV. The
   bench cannot place a real load step so that boost starts inside one pulse.
-- No top-level test raises boost through the loop: the 20 A to 140 A steps
-  stay below BOOST_CFG.ON. Boost entry and exit are tested in the on-time
-  unit testbench and by the forced boost above, and their cover points are
-  waived.
-- 29 of the 111 cover points are waived in `dv/tests/cover_waivers.txt`, each
-  with the test that it still needs (boost, overvoltage and undervoltage
-  responses, some overcurrent and over-temperature responses, a full and a
-  dropping cause log, replica causes other than glitch and runaway, a
-  replica step up and three take-out transitions).
+- No top-level test raises boost through a load step: the 20 A to 140 A
+  steps stay below BOOST_CFG.ON. Boost entry and exit are reached only by
+  the on-time unit testbench and by the forced boost above.
+- 22 of the 111 cover points are waived in `dv/tests/cover_waivers.txt`, each
+  with the test that it still needs: the overvoltage and undervoltage
+  responses, the latch and shutdown responses to a per-phase overcurrent,
+  three of the over-temperature responses, replica causes other than glitch
+  and runaway, a SAR on a rail on a phase line, a pending trigger passed over
+  an ineligible phase, and the take-out move from draining to out.
 - A held background retry is dropped when the rail stops, hiccups or shuts
   down. After a hiccup or shutdown the phase switches coarse-only until it is
   taken out and back, calibrated through CAL_CTRL or the rail is restarted.
