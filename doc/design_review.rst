@@ -116,8 +116,9 @@ it. A case whose test is not written yet says so.
        ended.
      - medium
      - Armed falls only at pulse-done, after the pulse flop.
-     - the on-time checker's armed assertions in every simulation; the
-       one-cell check of the synthesized netlist is not done yet
+     - the on-time checker's armed assertions in every simulation, the pulse
+       proof in ``make formal``, and ``make pulse-gate`` and ``make pnr``
+       (one AOI21 cell on every phase, before and after layout)
    * - R10
      - Summing Kp·e and Ki·e with the integrator and Kd·Δe takes two chained
        32-bit adds (2.2 ns), and the Δe subtraction sits in front of the 1.5 ns
