@@ -8,9 +8,15 @@
 #define MRT_ID_OFFSET                            0x000u
 #define MRT_ID_RESET                             0x4D520100u
 #define MRT_ID_RW_MASK                           0x00000000u
-#define MRT_ID_ID_SHIFT                          0u
-#define MRT_ID_ID_WIDTH                          32u
-#define MRT_ID_ID_MASK                           0xFFFFFFFFu
+#define MRT_ID_MINOR_SHIFT                       0u
+#define MRT_ID_MINOR_WIDTH                       8u
+#define MRT_ID_MINOR_MASK                        0x000000FFu
+#define MRT_ID_MAJOR_SHIFT                       8u
+#define MRT_ID_MAJOR_WIDTH                       8u
+#define MRT_ID_MAJOR_MASK                        0x0000FF00u
+#define MRT_ID_DESIGN_SHIFT                      16u
+#define MRT_ID_DESIGN_WIDTH                      16u
+#define MRT_ID_DESIGN_MASK                       0xFFFF0000u
 
 /* CTRL, mixed access */
 #define MRT_CTRL_OFFSET                          0x004u

@@ -23,7 +23,7 @@ struct Row {
 constexpr uint32_t kWordBytes = 4;
 
 const Row kRows[] = {
-    {"ID", 0x000, 1, Access::kRo, "ID:31:0"},
+    {"ID", 0x000, 1, Access::kRo, "MINOR:7:0 MAJOR:15:8 DESIGN:31:16"},
     {"CTRL", 0x004, 1, Access::kRw, "RAIL_EN:0:0 COMMIT:1:1 FAULT_CLEAR:2:2"},
     {"STATUS", 0x008, 1, Access::kRo,
      "RAIL_STATE:2:0 PGOOD:3:3 COMMIT_PENDING:4:4 BOOST:5:5 ALERT:6:6 CAL_DONE:7:7 HICCUP_COUNT:11:8"},
