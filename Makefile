@@ -30,8 +30,9 @@ PARAMS_no_tracking := ENABLE_TRACKING=0 ENABLE_SHEDDING=1
 PARAMS_no_shedding := ENABLE_TRACKING=1 ENABLE_SHEDDING=0
 PARAMS_neither := ENABLE_TRACKING=0 ENABLE_SHEDDING=0
 
-# Test lists: top-level tests, then one list for each unit testbench
-TEST_LISTS := dv/tests/tests.txt $(sort $(wildcard dv/tb/*/tests.txt))
+# Test lists: top-level tests, the reduced build's, then one list for each
+# unit testbench
+TEST_LISTS := dv/tests/tests.txt dv/tests/reduced.txt $(sort $(wildcard dv/tb/*/tests.txt))
 KNOWN_ISSUES := dv/tests/known_issues.txt
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
 
@@ -94,8 +95,16 @@ lint-slang-%:
 
 # Tests
 
+# Asked for together with coverage, test takes its verdict from the coverage
+# run, which runs the same lists under the same pass rule, so the suite runs
+# once instead of twice
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+test: coverage
+	@echo "test: every test passed in the coverage run"
+else
 test:
 	@$(RUN_TESTS) $(addprefix --only ,$(TESTS)) $(TEST_LISTS)
+endif
 
 # Each test writes its coverage data to $MRT_COVERAGE_DIR/<test>.dat when
 # MRT_COVERAGE is 1. The coverage build goes to a folder of its own and is kept

@@ -199,29 +199,6 @@ def main():
                     print(tail(log_path))
             sys.stdout.flush()
 
-    # Build steps, list by list
-    runnable = []
-    for path, builds, tests in plan:
-        failed_build = None
-        for number, build in enumerate(builds, start=1):
-            slug = re.sub(r"[^A-Za-z0-9]+", "_", list_name(path))
-            log_path = log_dir / f"build-{slug}-{number}.log"
-            print(f"{'BUILD':10} {build.command}")
-            sys.stdout.flush()
-            code, seconds = run_command(build, log_path, env)
-            status, reason = judge_build(code)
-            if status != "PASS":
-                print(f"{'BUILD-FAIL':10} {build.command}  {seconds:.1f} s ({reason})")
-                print(f"    log: {log_path}")
-                print(tail(log_path))
-                failed_build = log_path
-                break
-        if failed_build:
-            for test in tests:
-                report(test, "BUILD", "its list's build failed", None, 0.0, failed_build)
-        else:
-            runnable.extend(tests)
-
     # Tests, in parallel
     def run_one(test):
         log_path = log_dir / f"{test.name}.log"
@@ -229,8 +206,33 @@ def main():
         status, reason = judge(code, log_path)
         report(test, status, reason, code, seconds, log_path)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(run_one, runnable))
+    # Build each list in order, the lists side by side, and queue a list's
+    # tests as soon as its own builds are done
+    def build_list(pool, path, builds, tests):
+        slug = re.sub(r"[^A-Za-z0-9]+", "_", list_name(path))
+        for number, build in enumerate(builds, start=1):
+            log_path = log_dir / f"build-{slug}-{number}.log"
+            with lock:
+                print(f"{'BUILD':10} {build.command}")
+                sys.stdout.flush()
+            code, seconds = run_command(build, log_path, env)
+            status, reason = judge_build(code)
+            if status != "PASS":
+                with lock:
+                    print(f"{'BUILD-FAIL':10} {build.command}  {seconds:.1f} s ({reason})")
+                    print(f"    log: {log_path}")
+                    print(tail(log_path))
+                for test in tests:
+                    report(test, "BUILD", "its list's build failed", None, 0.0, log_path)
+                return []
+        return [pool.submit(run_one, test) for test in tests]
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool, \
+            ThreadPoolExecutor(max_workers=max(1, len(plan))) as builders:
+        queued = [builders.submit(build_list, pool, path, builds, tests)
+                  for path, builds, tests in plan]
+        for future in [f for q in queued for f in q.result()]:
+            future.result()
 
     if args.results:
         with open(args.results, "w") as out:

@@ -71,7 +71,7 @@ run_one() {
   fi
 
   # Run the test against the copy
-  local lists=("$root/dv/tests/tests.txt")
+  local lists=("$root/dv/tests/tests.txt" "$root/dv/tests/reduced.txt")
   shopt -s nullglob
   lists+=("$root"/dv/tb/*/tests.txt)
   shopt -u nullglob

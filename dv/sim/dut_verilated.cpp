@@ -2,6 +2,7 @@
 
 #include <cstdlib>
 #include <iostream>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -61,6 +62,10 @@ class VerilatedDut : public Dut {
     }
 #if VM_TRACE
     if (!config.vcd_path.empty()) context_->traceEverOn(true);
+#else
+    if (!config.vcd_path.empty()) {
+      throw std::runtime_error("--vcd needs a build with tracing (TRACE=1), and this one has none");
+    }
 #endif
     top_.reset(new Vmrt_top(context_.get(), "mrt_top"));
 

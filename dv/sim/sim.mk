@@ -18,7 +18,8 @@ CXX ?= g++
 JOBS ?= 4
 ENABLE_TRACKING ?= 1
 ENABLE_SHEDDING ?= 1
-TRACE ?= 1
+# Coverage builds leave tracing out, which they never use, to build faster
+TRACE ?= $(if $(filter 1,$(MRT_COVERAGE)),0,1)
 COVERAGE ?= $(if $(filter 1,$(MRT_COVERAGE)),1,0)
 CHECKERS ?= 1
 MODEL_CPP := $(shell grep -L 'int main' $(ROOT)/dv/model/*.cpp 2>/dev/null)
