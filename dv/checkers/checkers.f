@@ -15,6 +15,9 @@ mrt_ontime_phase_model.sv
 mrt_ref_chk.sv
 mrt_regs_chk.sv
 mrt_seq_chk.sv
+mrt_seq_formal_chk.sv
+mrt_seq_pick_model.sv
+mrt_seq_takeout_model.sv
 mrt_vloop_chk.sv
 
 // Cover modules

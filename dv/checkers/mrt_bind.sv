@@ -10,6 +10,7 @@
 `include "mrt_ref_bind.svh"
 `include "mrt_regs_bind.svh"
 `include "mrt_seq_bind.svh"
+`include "mrt_seq_formal_bind.svh"
 `include "mrt_vloop_bind.svh"
 
 // Cover binds
