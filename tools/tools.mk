@@ -132,11 +132,12 @@ pnr-equiv:
 	@tail -n 5 $(EQUIV_DIR)/run.log
 	@echo "pnr: routed netlist proved equal to the RTL"
 
-# Bound checkers in Poppy: the on-time unit tests and one top-level fault test,
-# each built through Poppy's Verilator interface into a folder of its own
+# Bound checkers in Poppy: the on-time unit tests, a top-level fault test and a
+# PHASE_EN take-out and return, each built through Poppy's Verilator interface
+# into a folder of its own
 POPPY ?= poppy
 SIMCHECK_DIR := $(MRT_BUILD_ROOT)/simcheck
-SIMCHECK_TOP_TEST := top_fault_stop_600k
+SIMCHECK_TOP_TESTS := top_fault_stop_600k recov_phase_en_live
 
 # Build mrt_sim without waveforms, because Poppy's trace class lacks the time
 # unit calls that the harness makes when tracing is on
@@ -156,14 +157,16 @@ simcheck:
 	@$(MAKE) --no-print-directory -s -f dv/sim/sim.mk MRT_BUILD_ROOT=$(SIMCHECK_DIR) \
 	  VERILATOR="$(POPPY) verilate" $(SIMCHECK_SIM_FLAGS) JOBS=$(JOBS) > $(SIMCHECK_DIR)/sim-build.log 2>&1 \
 	  || { tail -n 40 $(SIMCHECK_DIR)/sim-build.log; echo "simcheck: mrt_sim build FAILED"; exit 1; }
-	@echo "simcheck: $(SIMCHECK_TOP_TEST) in Poppy"
-	@command=$$(awk -F '\t' -v name=$(SIMCHECK_TOP_TEST) \
-	  '$$1 == name { sub(/^timeout=[0-9]+ +/, "", $$2); print $$2 }' dv/tests/tests.txt); \
-	[ -n "$$command" ] || { echo "simcheck: $(SIMCHECK_TOP_TEST) is not in dv/tests/tests.txt"; exit 1; }; \
-	log=$(SIMCHECK_DIR)/$(SIMCHECK_TOP_TEST).log; \
-	MRT_BUILD_ROOT=$(SIMCHECK_DIR) bash -c "$$command" > $$log 2>&1 && grep -qx 'TEST PASSED' $$log \
-	  || { tail -n 40 $$log; echo "simcheck: $(SIMCHECK_TOP_TEST) FAILED"; exit 1; }
-	@echo "simcheck: $(SIMCHECK_TOP_TEST) passed"
+	@for name in $(SIMCHECK_TOP_TESTS); do \
+	  echo "simcheck: $$name in Poppy"; \
+	  command=$$(awk -F '\t' -v name=$$name \
+	    '$$1 == name { sub(/^timeout=[0-9]+ +/, "", $$2); print $$2 }' dv/tests/tests.txt); \
+	  [ -n "$$command" ] || { echo "simcheck: $$name is not in dv/tests/tests.txt"; exit 1; }; \
+	  log=$(SIMCHECK_DIR)/$$name.log; \
+	  MRT_BUILD_ROOT=$(SIMCHECK_DIR) bash -c "$$command" > $$log 2>&1 && grep -qx 'TEST PASSED' $$log \
+	    || { tail -n 40 $$log; echo "simcheck: $$name FAILED"; exit 1; }; \
+	  echo "simcheck: $$name passed"; \
+	done
 	@echo "simcheck: every test passed with its bound checkers"
 
 # Netlist simulation with the ASAP7 cell models
