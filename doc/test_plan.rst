@@ -134,6 +134,16 @@ because the feature or the test is not built yet.
    * - Per-phase overcurrent held on one phase, every trigger served
      - ``top_oc_phase_held``
      - written
+   * - Pending trigger: no trigger lost or started twice, a held request
+       served at the next edge once a phase is pickable, rotation order
+     - ``make formal`` (pending trigger proof), ``top_oc_phase_held``
+     - written
+   * - Take-out states: stage enabled for every phase in rotation and
+       disabled out of it, a set bit or an add while draining cancels the
+       take-out
+     - ``make formal`` (take-out proof), ``recov_phase_en_in_pulse``,
+       ``recov_shed_in_pulse``
+     - written
    * - Load step during a shed phase's recalibration
      - ``top_step_shed``, ``top_shed_addback_windows``,
        ``top_shed_addback_windows_seed2``

@@ -92,7 +92,7 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests |
 | `make formal` | proofs of the SAR, the trim hand-off, the cause log and the pulse bound |
-| `make simcheck` | the on-time unit tests and `top_fault_stop_600k` with every bound checker, in the team's simulator (see `tools/`) |
+| `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live` with every bound checker, in the team's simulator (see `tools/`) |
 | `make coverage` | tests with line and branch coverage, and the test plan's cover points |
 | `make mutants` | the mutant table |
 | `make synth` | synthesis of the full design at 400 MHz |
