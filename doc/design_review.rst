@@ -192,8 +192,8 @@ it. A case whose test is not written yet says so.
        only if the phase is still out at its pulse-done.
      - ``top_phase_en_pulse_300k``, ``recov_phase_en_in_pulse``,
        ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse`` (its rail check
-       is a known issue), and the take-out assertions in the sequencer and
-       calibration checkers
+       is a known issue), the take-out assertions in the sequencer and
+       calibration checkers, and the take-out proof in ``make formal``
    * - R18
      - A transient puts phase 7 in coarse-only mode and starts its attempt,
        and the phase is shed and added back before the attempt ends. An abort
