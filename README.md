@@ -91,7 +91,7 @@ synthesis and layout steps use the tools described in `tools/README.rst`.
 | `make lint` | Verilator `-Wall` and slang on the four builds |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests |
-| `make formal` | proofs of the SAR, the trim hand-off, the cause log and the pulse bound |
+| `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger and its take-out states |
 | `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live` with every bound checker, in the team's simulator (see `tools/`) |
 | `make coverage` | tests with line and branch coverage, and the test plan's cover points |
 | `make mutants` | the mutant table |
@@ -136,7 +136,7 @@ with it. The targets are the requirements' figures.
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
+| SAR, trim hand-off, cause log, pulse, pending trigger and take-out proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
 | Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) shown equal by a miter for 8 cycles from reset, a bounded proof | every one killed or proved equivalent, two waived at most | `make mutants` |
