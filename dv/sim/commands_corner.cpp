@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "commands.h"
+#include "ring_watch.h"
 #include "session.h"
 
 namespace mrt::sim {
@@ -19,6 +20,7 @@ constexpr uint64_t kPsPerUs = 1000000;
 constexpr uint64_t kWindowPeriodEdges = 4096 + 64;
 constexpr uint64_t kGapEdges = 64;
 constexpr uint64_t kHealthEdges = 256;
+constexpr uint64_t kFirstWindowEdges = 290;
 constexpr uint64_t kPollPs = 1 * kPsPerUs;
 constexpr uint64_t kFineStepPs = 50000;
 constexpr uint64_t kStepIntoWindowEdges = 800;
@@ -704,6 +706,7 @@ struct AddBackEvent {
   int window = 0;
   uint64_t shed_ps = 0;
   uint64_t ring_on_ps = 0;
+  uint64_t ring_edge = 0;
   uint64_t first_window = 0;
   uint64_t step_ps = 0;
   uint64_t ring_off_ps = 0;
@@ -717,6 +720,8 @@ int scenario_shed_addback(Session& session, bool time_health) {
   Report& report = session.report();
   Bench& bench = session.bench();
   const int phase = kShedPhase;
+  RingWatch rings;
+  bench.add_observer(&rings);
   session.set_check_empty_log(true);
   run_until_true(session, 600 * kPsPerUs, [&]() { return bench.rail().pgood_rise_ps() != 0; }, kPsPerUs);
   const WindowGrid grid = find_grid(session);
@@ -731,7 +736,33 @@ int scenario_shed_addback(Session& session, bool time_health) {
   std::vector<std::string> run_misses;
   int skipped = 0;
   int health_clear = 0;
+  int health_timed = 0;
   std::vector<std::string> health_misses;
+
+  // Window 1 of an attempt against the first window from edge R+290, from
+  // its window-2 trial code, which lands in the gap before window 2
+  auto judge_health = [&](uint64_t ring_edge, uint64_t attempt_edge) {
+    ++health_timed;
+    const uint64_t trial = window_two_write(session, phase, ring_edge);
+    const uint64_t latest = trial + kGapEdges - kWindowPeriodEdges;
+    const uint64_t earliest = trial + 1 - kWindowPeriodEdges;
+    std::string text = format("attempt with the trim write at edge %llu and the ring enable at edge %llu: ",
+                              static_cast<unsigned long long>(attempt_edge), static_cast<unsigned long long>(ring_edge));
+    if (trial == 0) {
+      health_misses.push_back(text + "no trial code for window 2 seen");
+    } else if (latest < ring_edge + kFirstWindowEdges) {
+      health_misses.push_back(text + format("window 1 began by edge %llu, %lld cycles after the ring enable",
+                                            static_cast<unsigned long long>(latest),
+                                            static_cast<long long>(latest) - static_cast<long long>(ring_edge)));
+    } else if (earliest >= ring_edge + kFirstWindowEdges + kWindowPeriodEdges) {
+      health_misses.push_back(text + format("window 1 began at edge %llu or later, so a window from edge R+%llu was "
+                                            "passed over",
+                                            static_cast<unsigned long long>(earliest),
+                                            static_cast<unsigned long long>(kFirstWindowEdges)));
+    } else {
+      ++health_clear;
+    }
+  };
   for (int window = 1; window <= kSarWindows + kVerifyWindows; ++window) {
     AddBackEvent event;
     event.window = window;
@@ -742,38 +773,25 @@ int scenario_shed_addback(Session& session, bool time_health) {
       break;
     }
     event.ring_on_ps = bench.now_ps();
+    event.ring_edge = rings.last_rise(phase, bench.edge());
     event.trim_before = last_pulse_trim(session, phase, event.shed_ps);
     event.replica_before = trim_at(session, kReplicaLine, event.shed_ps);
-    event.first_window = grid.next_start(bench.edge() + kHealthEdges);
+    event.first_window = grid.next_start(event.ring_edge + kFirstWindowEdges);
 
     // The first window counts from the ring enable, but the design may count
     // from the trim write before it; skip an attempt where the two differ
-    const uint64_t attempt_edge = attempt_start_edge(session, phase, event.shed_ps, bench.edge());
-    if (grid.next_start(attempt_edge + kHealthEdges) != event.first_window && skipped < kMaxSkippedAttempts) {
+    const uint64_t attempt_edge = attempt_start_edge(session, phase, event.shed_ps, event.ring_edge);
+    if (grid.next_start(attempt_edge + kFirstWindowEdges) != event.first_window && skipped < kMaxSkippedAttempts) {
       ++skipped;
       if (time_health) {
-        const uint64_t ring_edge = bench.edge();
         run_until_true(session, bench.now_ps() + 30 * kPsPerUs,
-                       [&]() { return window_two_write(session, phase, ring_edge) != 0; }, kPsPerUs / 4);
-        const uint64_t trial = window_two_write(session, phase, ring_edge);
-        const uint64_t latest = trial + kGapEdges - kWindowPeriodEdges;
-        std::string text = format("attempt with the trim write at edge %llu and the ring enable at edge %llu: ",
-                                  static_cast<unsigned long long>(attempt_edge),
-                                  static_cast<unsigned long long>(ring_edge));
-        if (trial == 0) {
-          health_misses.push_back(text + "no trial code for window 2 seen");
-        } else if (latest < ring_edge + kHealthEdges) {
-          health_misses.push_back(text + format("window 1 began by edge %llu, %lld cycles after the ring enable",
-                                                static_cast<unsigned long long>(latest),
-                                                static_cast<long long>(latest) - static_cast<long long>(ring_edge)));
-        } else {
-          ++health_clear;
-        }
+                       [&]() { return window_two_write(session, phase, event.ring_edge) != 0; }, kPsPerUs / 4);
+        judge_health(event.ring_edge, attempt_edge);
       }
       report.out() << format("  %.3f us: attempt skipped, its first window is not certain (trim write at edge %llu, "
                              "ring enable at edge %llu)\n",
                              ps_to_us(bench.now_ps()), static_cast<unsigned long long>(attempt_edge),
-                             static_cast<unsigned long long>(bench.edge()));
+                             static_cast<unsigned long long>(event.ring_edge));
       --window;
       continue;
     }
@@ -864,12 +882,15 @@ int scenario_shed_addback(Session& session, bool time_health) {
     }
   }
   if (time_health) {
+    for (const auto& event : events) {
+      if (event.window >= 2) judge_health(event.ring_edge, attempt_start_edge(session, phase, event.shed_ps, event.ring_edge));
+    }
     std::vector<std::string> misses = health_misses;
-    if (skipped == 0) misses.push_back("no attempt had its ring enable and trim write on either side of a window limit");
+    if (health_timed == 0) misses.push_back("no attempt reached its window-2 trial code");
     report.check("health check before window 1", misses.empty(),
-                 format("%d attempts timed where the ring enable and the trim write disagree, %d began window 1 at "
-                        "least %llu cycles after the ring enable",
-                        skipped, health_clear, static_cast<unsigned long long>(kHealthEdges)),
+                 format("%d attempts timed from the ring enable edge, %d of them where the trim write would give another "
+                        "first window, %d began window 1 at the first window from edge R+%llu",
+                        health_timed, skipped, health_clear, static_cast<unsigned long long>(kFirstWindowEdges)),
                  misses);
   }
   report.check("add-back placement", place_misses.empty() && !events.empty(),

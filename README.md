@@ -156,10 +156,6 @@ The loop registers are at their reset values in every figure above.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
-- `top_shed_health_window` fails. The bench looks for a line's ring enable
-  only after it has polled the shed, every 0.25 us, so it times the health
-  check from a late edge. The specification gives the edges of the health
-  check, and the fault is in the bench, not yet fixed.
 - `recov_shed_boost_in_pulse` fails its rail window by about 60 mV. The test
   forces boost by setting BOOST_CFG.ON to 0 at 300 kHz, which starts every
   pickable phase at once. Its take-out checks pass, and the same stimulus
