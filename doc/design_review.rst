@@ -191,9 +191,10 @@ it. A case whose test is not written yet says so.
        set or an add while draining cancels both, and a recalibration starts
        only if the phase is still out at its pulse-done.
      - ``top_phase_en_pulse_300k``, ``recov_phase_en_in_pulse``,
-       ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse`` (its rail check
-       is a known issue), and the take-out assertions in the sequencer and
-       calibration checkers
+       ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse`` and
+       ``recov_shed_boost_step_in_pulse`` (their rail checks are known
+       issues), and the take-out assertions in the sequencer and calibration
+       checkers
    * - R18
      - A transient puts phase 7 in coarse-only mode and starts its attempt,
        and the phase is shed and added back before the attempt ends. An abort

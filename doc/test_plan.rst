@@ -138,6 +138,17 @@ because the feature or the test is not built yet.
      - ``top_step_shed``, ``top_shed_addback_windows``,
        ``top_shed_addback_windows_seed2``
      - written
+   * - Boost through a real load step: STATUS.BOOST against the boost of the
+       error samples, its hysteresis, every pickable phase started at once,
+       every shed phase added, and an undershoot no worse than without boost
+     - ``top_boost_step``, ``top_boost_step_shed``,
+       ``top_boost_step_shed_on40``
+     - written, the last fails with a phase overcurrent hiccup (a known
+       issue)
+   * - A shed inside one pulse with boost from a real load step in the same
+       pulse
+     - ``recov_shed_boost_step_in_pulse``
+     - written, fails its rail window (a known issue)
    * - Shed dwell and hysteresis
      - ``top_shed_dwell``
      - written

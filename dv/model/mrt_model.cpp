@@ -618,6 +618,7 @@ void Model::step(uint64_t edge) {
   }
   loop_.set_edge(cycle);
   const bool trigger = loop_.step(loop_config(registers_), loop_cycle);
+  boost_history_.record(edge, loop_.boost() ? 1u : 0u);
 
   // Sequencer pick of cycle `edge`, scored against the starts two edges on
   sequence(edge, trigger);
@@ -1027,6 +1028,9 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
                                  return out != nullptr && out->pgood == pgood;
                                }),
                                format("STATUS.PGOOD %d at edge %llu disagrees with pgood_o", pgood, ull(edge)));
+    const bool boost = (data >> 5) & 1u;
+    checks_.status_boost.score(any_cycle([&](uint64_t cycle) { return (boost_history_.at(cycle + 1) != 0) == boost; }),
+                               format("STATUS.BOOST %d at edge %llu, model %d", boost, ull(edge), loop_.boost()));
     const bool pending = (data >> 4) & 1u;
     const int wanted = pending ? kPendingOne : kPendingZero;
     bool agree = (pending_allowed() & wanted) != 0;
@@ -1511,7 +1515,7 @@ int Model::report(std::ostream& out) {
                         &checks_.sar_bracket,
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
-                        &checks_.shed_decision};
+                        &checks_.shed_decision, &checks_.status_boost};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

@@ -110,6 +110,7 @@ class Model : public ReferenceModel {
     Check parameters{"parameters"};
     Check cause_log{"cause_log"};
     Check shed_decision{"shed_decision"};
+    Check status_boost{"status_boost"};
   };
 
   ModelOptions options_;
@@ -231,6 +232,7 @@ class Model : public ReferenceModel {
   bool stages_before_ = false;
   uint64_t rail_enable_write_ = 0;
   ValueHistory ss_done_history_;
+  ValueHistory boost_history_;
   bool ss_done_ = false;
   void track_rail(uint64_t edge);
   void enter(RailState state, uint64_t cycle, const char* why);

@@ -110,6 +110,7 @@ struct Event {
   std::string reg;
   std::vector<std::pair<std::string, uint32_t>> fields;
   bool commit = false;
+  double load_a = -1.0;
 
   // Filled in as it runs
   uint64_t pulse_edge = 0;
@@ -150,6 +151,15 @@ Event parse_event(const std::string& text) {
       event.cycles = parse_count(rest.substr(plus + 1), "cycle offset");
       if (event.phase >= kNumPhases) throw std::runtime_error("event phase out of range in '" + text + "'");
     }
+  }
+
+  // Load step
+  if (action.rfind("LOAD=", 0) == 0) {
+    char* end = nullptr;
+    event.load_a = std::strtod(action.c_str() + 5, &end);
+    if (action.size() == 5 || *end != '\0' || event.load_a < 0.0) throw std::runtime_error("bad load in event '" + text + "'");
+    event.reg = "LOAD";
+    return event;
   }
 
   // Register, fields and commit
@@ -283,8 +293,12 @@ void RecoveryRun::execute(Event& event, const Event* previous) {
     }
   }
 
-  // A commit event writes its shadow first, so that the commit lands on the offset
-  if (event.commit) {
+  // A load step starts its slew at the chosen edge
+  if (event.reg == "LOAD") {
+    if (bench().edge() < target_edge) bench().run_edges(target_edge - bench().edge());
+    bench().plant().move_load(bench().now_ps() * 1e-12, event.load_a);
+    event.write_edge = bench().edge();
+  } else if (event.commit) {
     write_event(event);
     if (bench().edge() + 3 < target_edge) bench().run_edges(target_edge - 3 - bench().edge());
     session_.write("CTRL", commit_word);
@@ -296,8 +310,13 @@ void RecoveryRun::execute(Event& event, const Event* previous) {
   }
   if (event.reg == "CAL_CTRL") session_.read("CAL_STATUS", event.cal_status);
   event.done_ps = bench().now_ps();
-  out() << format("[%9.3f us] event %s: %s = 0x%08x at edge %llu", ps_to_us(bench().now_ps()), event.text.c_str(),
-                  event.reg.c_str(), event.word, static_cast<unsigned long long>(event.write_edge));
+  if (event.reg == "LOAD") {
+    out() << format("[%9.3f us] event %s: load to %.1f A at edge %llu", ps_to_us(bench().now_ps()), event.text.c_str(),
+                    event.load_a, static_cast<unsigned long long>(event.write_edge));
+  } else {
+    out() << format("[%9.3f us] event %s: %s = 0x%08x at edge %llu", ps_to_us(bench().now_ps()), event.text.c_str(),
+                    event.reg.c_str(), event.word, static_cast<unsigned long long>(event.write_edge));
+  }
   if (event.pulse_edge) {
     out() << format(", %lld cycles into phase %d's pulse", static_cast<long long>(event.write_edge - event.pulse_edge),
                     event.phase);
@@ -1064,6 +1083,7 @@ void RecoveryRun::check(uint64_t end_ps) {
   }
   check_phase_en(end_ps);
   const Event* shed = nullptr;
+  const Event* load = nullptr;
   for (const auto& event : events_) {
     if (event.reg == "CAL_CTRL") check_cal_start(event, end_ps);
     if (event.reg == "SHED_CFG" && shed == nullptr && session_.field_of("SHED_CFG", "SHED_THRESHOLD", event.word) > 0) {
@@ -1073,8 +1093,9 @@ void RecoveryRun::check(uint64_t end_ps) {
       check_shed_boost(*shed, &event, end_ps);
       shed = nullptr;
     }
+    if (event.reg == "LOAD" && load == nullptr) load = &event;
   }
-  if (shed != nullptr) check_shed_boost(*shed, nullptr, end_ps);
+  if (shed != nullptr) check_shed_boost(*shed, load, end_ps);
   check_stages(end_ps);
   check_on_time(end_ps);
   check_rail(end_ps);

@@ -16,7 +16,7 @@ constexpr double kFaultDefaultLoadA = 60.0;
 // Loads that each command assumes unless --load is given
 void apply_command_defaults(mrt::sim::SimOptions& options) {
   if (options.load_given) return;
-  if (options.command == "step") {
+  if (options.command == "step" || options.command == "boost") {
     options.load.from = kStepDefaultFromA;
     options.load.to = kStepDefaultToA;
     options.load.is_step = true;
@@ -46,6 +46,7 @@ int main(int argc, char** argv) {
     if (options.command == "recover") return mrt::sim::run_recover(options);
     if (options.command == "selftest") return mrt::sim::run_selftest(options);
     if (options.command == "corner") return mrt::sim::run_corner(options);
+    if (options.command == "boost") return mrt::sim::run_boost(options);
     if (options.command == "help") {
       std::cout << mrt::sim::usage_text();
       return 0;

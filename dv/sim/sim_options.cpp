@@ -181,7 +181,7 @@ FaultSpec parse_fault(const std::string& text) {
 std::string usage_text() {
   return
       "usage: mrt_sim COMMAND [ARG] [options]\n"
-      "commands: startup | step | drift | fault | recover | regs SCRIPT | corner SCENARIO | selftest\n"
+      "commands: startup | step | boost | drift | fault | recover | regs SCRIPT | corner SCENARIO | selftest\n"
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
@@ -189,7 +189,7 @@ std::string usage_text() {
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
       "  --write T:REG.FIELD=VALUE (repeatable) --boundary COUNT[:COUNT]\n"
-      "  --event WHEN:REG.FIELD=VALUE[,...][,commit] (recover, repeatable)\n"
+      "  --event WHEN:REG.FIELD=VALUE[,...][,commit] or WHEN:LOAD=A (recover, repeatable)\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
       "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C --temp-start T\n"

@@ -1,0 +1,420 @@
+// Boost through a load step
+
+#include <algorithm>
+#include <cmath>
+#include <iostream>
+#include <string>
+#include <vector>
+
+#include "commands.h"
+#include "session.h"
+
+namespace mrt::sim {
+
+namespace {
+
+constexpr uint64_t kPsPerUs = 1000000;
+constexpr uint64_t kPollPs = 2 * kPsPerUs;
+constexpr uint64_t kStatusLeadPs = 5 * kPsPerUs;
+constexpr uint64_t kStatusSpanPs = 40 * kPsPerUs;
+constexpr uint64_t kTailPs = 100 * kPsPerUs;
+constexpr uint64_t kReadSlackEdges = 4;
+
+// Bench figures: the specification bounds neither the return of a shed phase
+// under boost nor the edge at which a boost pick shows as a pulse
+constexpr uint64_t kAddBudgetPs = 20 * kPsPerUs;
+constexpr uint64_t kPickToPulseEdges = 4;
+
+uint64_t to_ps(double seconds) { return static_cast<uint64_t>(std::llround(seconds * 1e12)); }
+
+bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
+
+struct BoostChange {
+  uint64_t edge = 0;
+  bool high = false;
+  int error = 0;
+  uint32_t stages = 0;
+};
+
+struct ErrorSample {
+  uint64_t edge = 0;
+  int error = 0;
+  bool boost = false;
+};
+
+struct StatusRead {
+  uint64_t edge = 0;
+  bool boost = false;
+};
+
+// Boost as the specification gives it, from the error samples at the ports:
+// set when e > ON and cleared when e < OFF at the edge after a sample
+// registers, and cleared at any edge outside REGULATE or with EN low
+class BoostWatch : public PortObserver {
+ public:
+  BoostWatch(int on, int off, bool enable) : on_(on), off_(off), enable_(enable) {}
+
+  void on_edge(const PortSample& sample) override {
+    if (!sample.rst_n || sample.cycle == 0) {
+      boost_ = false;
+      due_ = false;
+      return;
+    }
+    bool next = boost_;
+    if (due_) {
+      if (error_ > on_) next = true;
+      if (error_ < off_) next = false;
+    }
+    if (!enable_ || !sample.pgood) next = false;
+    const uint64_t edge = sample.cycle;
+    if (stages_.empty() || stages_.back().second != sample.ps_en) stages_.push_back({edge - 1, sample.ps_en});
+    if (due_) samples_.push_back({edge, error_, next});
+    if (next != boost_) changes_.push_back({edge, next, error_, sample.ps_en});
+    boost_ = next;
+    due_ = sample.adc_valid;
+    error_ = sample.adc_sample;
+  }
+  void on_pwm(const PwmEdge&) override {}
+
+  // Level after an edge
+  bool level_at(uint64_t edge) const {
+    bool level = false;
+    for (const auto& change : changes_) {
+      if (change.edge > edge) break;
+      level = change.high;
+    }
+    return level;
+  }
+
+  // Stage enables after an edge
+  uint32_t stages_at(uint64_t edge) const {
+    uint32_t stages = 0;
+    for (const auto& change : stages_) {
+      if (change.first > edge) break;
+      stages = change.second;
+    }
+    return stages;
+  }
+
+  // First edge at or after an edge whose stage enables include a phase, or 0
+  uint64_t enabled_from(int phase, uint64_t edge) const {
+    if (bit(stages_at(edge), phase)) return edge;
+    for (const auto& change : stages_) {
+      if (change.first > edge && bit(change.second, phase)) return change.first;
+    }
+    return 0;
+  }
+
+  const std::vector<BoostChange>& changes() const { return changes_; }
+  const std::vector<ErrorSample>& samples() const { return samples_; }
+
+ private:
+  int on_;
+  int off_;
+  bool enable_;
+  bool boost_ = false;
+  bool due_ = false;
+  int error_ = 0;
+  std::vector<BoostChange> changes_;
+  std::vector<ErrorSample> samples_;
+  std::vector<std::pair<uint64_t, uint32_t>> stages_;
+};
+
+struct StepRun {
+  double vref = 0.0;
+  double undershoot = 0.0;
+  uint32_t stages_before = 0;
+  std::vector<StatusRead> reads;
+};
+
+bool start_run(Session& session, const std::string& title) {
+  Report& report = session.report();
+  const SimOptions& options = session.options();
+  report.out() << format("mrt_sim boost, %s: %d phases, %.2f V in, %.3f V out, %.0f kHz, load %.1f A to %.1f A at %.1f us\n",
+                         title.c_str(), options.phases, options.vin, options.vout, options.fsw / 1e3, options.load.from,
+                         options.load.to, options.step_at_s * 1e6);
+  report.out() << "design: " << dut_build_info() << "\n";
+  if (!session.ready()) {
+    report.fail("design", session.not_ready_reason());
+    return false;
+  }
+  report.out() << "reset for " << kResetEdges << " cycles\n";
+  session.bench().reset(kResetEdges);
+  const bool configured = session.configure(session.settings(false));
+  session.enable_rail();
+  return configured;
+}
+
+// Run through the step, reading STATUS back to back around it
+StepRun run_step_with_reads(Session& session, uint64_t at, uint64_t end) {
+  Bench& bench = session.bench();
+  StepRun run;
+  session.run_until(at - kStatusLeadPs, kPollPs);
+  run.stages_before = bench.outputs().ps_en;
+  while (bench.now_ps() < at + kStatusSpanPs) {
+    if (bench.now_ps() < at) run.stages_before = bench.outputs().ps_en;
+    uint32_t status = 0;
+    if (!session.read("STATUS", status)) break;
+    run.reads.push_back({bench.edge(), session.field_of("STATUS", "BOOST", status) != 0});
+  }
+  session.run_until(end, kPollPs);
+  return run;
+}
+
+double undershoot_of(Session& session, uint64_t at, uint64_t end, double& vref) {
+  vref = 0.0;
+  for (const auto& point : session.bench().rail().points()) {
+    if (point.time_ps > at) break;
+    vref = point.vref;
+  }
+  return vref - session.bench().rail().min_vout(at, end);
+}
+
+// STATUS.BOOST against the boost that the samples give, a read matching any
+// edge of its transfer
+void status_check(Session& session, const BoostWatch& watch, const std::vector<StatusRead>& reads, uint64_t at) {
+  std::vector<std::string> misses;
+  int ones = 0;
+  int ones_before = 0;
+  for (const auto& read : reads) {
+    bool agree = false;
+    for (uint64_t edge = read.edge - kReadSlackEdges; edge <= read.edge; ++edge) {
+      agree = agree || watch.level_at(edge) == read.boost;
+    }
+    if (read.boost) ++ones;
+    if (read.boost && read.edge * kClockPeriodPs < at) ++ones_before;
+    if (!agree) {
+      misses.push_back(format("STATUS read at edge %llu shows BOOST %d, the samples give %d", static_cast<unsigned long long>(read.edge),
+                              read.boost, watch.level_at(read.edge)));
+    }
+  }
+  if (ones == 0) misses.push_back("no STATUS read showed BOOST set");
+  if (ones_before > 0) misses.push_back(format("%d reads before the step showed BOOST set", ones_before));
+  if (reads.empty()) misses.push_back("no STATUS read was made");
+  session.report().check("STATUS.BOOST", misses.empty(),
+                         format("%zu reads around the step, %d with BOOST set", reads.size(), ones), misses);
+}
+
+// Entry above ON and exit below OFF, with boost held over samples between them
+void hysteresis_check(Session& session, const BoostWatch& watch, const std::vector<StatusRead>& reads, int on, int off,
+                      uint64_t at, uint64_t& entry, uint64_t& exit) {
+  std::vector<std::string> misses;
+  entry = 0;
+  exit = 0;
+  const uint64_t step_edge = at / kClockPeriodPs;
+  for (const auto& change : watch.changes()) {
+    if (change.edge < step_edge) {
+      misses.push_back(format("boost %s at edge %llu, before the step", change.high ? "set" : "cleared",
+                              static_cast<unsigned long long>(change.edge)));
+      continue;
+    }
+    if (change.high && entry == 0) {
+      entry = change.edge;
+      if (change.error <= on) misses.push_back(format("boost set by a sample of %d, not above ON %d", change.error, on));
+    } else if (!change.high && entry != 0 && exit == 0) {
+      exit = change.edge;
+      if (change.error >= off) misses.push_back(format("boost cleared by a sample of %d, not below OFF %d", change.error, off));
+    }
+  }
+  int entries = 0;
+  for (const auto& change : watch.changes()) entries += change.high && change.edge >= step_edge ? 1 : 0;
+  session.report().out() << format("boost set %d times after the step:", entries);
+  for (const auto& change : watch.changes()) {
+    if (change.edge >= step_edge) session.report().out() << format(" %s@%llu", change.high ? "on" : "off", static_cast<unsigned long long>(change.edge));
+  }
+  session.report().out() << "\n";
+  if (entry == 0) misses.push_back(format("no sample after the step was above ON %d", on));
+  if (entry != 0 && exit == 0) misses.push_back("boost never cleared after the step");
+
+  // Held samples between OFF and ON, each confirmed by a read before the next sample
+  int held = 0;
+  int confirmed = 0;
+  for (size_t index = 0; index + 1 < watch.samples().size(); ++index) {
+    const ErrorSample& sample = watch.samples()[index];
+    if (sample.edge <= entry || (exit != 0 && sample.edge >= exit) || !sample.boost) continue;
+    if (sample.error > on || sample.error < off) continue;
+    ++held;
+    const uint64_t next = watch.samples()[index + 1].edge;
+    for (const auto& read : reads) {
+      if (read.edge >= sample.edge + kReadSlackEdges && read.edge < next && read.boost) {
+        ++confirmed;
+        break;
+      }
+    }
+  }
+  if (held == 0) misses.push_back(format("no sample between OFF %d and ON %d while boost was set", off, on));
+  if (held > 0 && confirmed == 0) misses.push_back("no STATUS read confirmed boost held between OFF and ON");
+  session.report().check("boost hysteresis", misses.empty(),
+                         format("set at edge %llu, cleared at edge %llu (%.3f us), %d samples between OFF %d and ON %d "
+                                "held it, %d confirmed by a read",
+                                static_cast<unsigned long long>(entry), static_cast<unsigned long long>(exit),
+                                exit > entry ? (exit - entry) * kClockPeriodPs * 1e-6 : 0.0, held, off, on, confirmed),
+                         misses);
+}
+
+// Under boost a phase is started as soon as it is pickable: the pick in cycle
+// n starts the pulse at edge n + 2, and n is the first cycle under boost with
+// the stage enabled and at least max(MIN_OFF, 4) - 2 cycles after the edge D
+// that registered the phase's last pulse-done
+void starts_check(Session& session, const BoostWatch& watch, uint64_t entry, uint64_t exit, uint32_t min_off) {
+  Bench& bench = session.bench();
+  if (entry == 0 || exit == 0) {
+    session.report().fail("starts under boost", "no boost interval after the step");
+    return;
+  }
+  const uint64_t spacing = std::max<uint64_t>(min_off, 4);
+  const auto& pulses = bench.pulses().pulses();
+  std::vector<std::string> misses;
+  int slots = 0;
+  int served = 0;
+  for (int phase = 0; phase < session.enabled_phases(); ++phase) {
+    std::vector<const PulseRecord*> own;
+    for (const auto& pulse : pulses) {
+      if (pulse.phase == phase) own.push_back(&pulse);
+    }
+    for (size_t index = 0; index < own.size(); ++index) {
+      const PulseRecord* last = own[index];
+      if (last->start_edge > exit + 2) break;
+      if (!last->done_known) continue;
+      const uint64_t free = watch.enabled_from(phase, std::max(last->done_edge + spacing - 2, entry));
+      if (free == 0 || free >= exit || !watch.level_at(free)) continue;
+      const uint64_t due = free + 2;
+      const PulseRecord* next = index + 1 < own.size() ? own[index + 1] : nullptr;
+      if (next != nullptr && next->start_edge < entry) continue;
+      ++slots;
+      if (next != nullptr && next->start_edge <= due) {
+        ++served;
+      } else {
+        misses.push_back(format("phase %d free from edge %llu under boost, %s", phase, static_cast<unsigned long long>(due),
+                                next ? format("started at edge %llu", static_cast<unsigned long long>(next->start_edge)).c_str()
+                                     : "never started again"));
+      }
+    }
+  }
+
+  // Overlapping on-times
+  int overlap = 0;
+  for (const auto& pulse : pulses) {
+    if (pulse.start_edge < entry || pulse.start_edge > exit + 2 || !pulse.fell) continue;
+    int live = 0;
+    for (const auto& other : pulses) {
+      if (other.fell && other.rise_ps <= pulse.rise_ps && other.fall_ps > pulse.rise_ps) ++live;
+    }
+    overlap = std::max(overlap, live);
+  }
+  if (slots == 0) misses.push_back("no phase became free while boost was set");
+  if (overlap < 2) misses.push_back("no two on-times overlapped under boost");
+  session.report().check("starts under boost", misses.empty(),
+                         format("%d of %d free phases started at once from edge %llu to %llu (max(MIN_OFF, 4) = %llu), "
+                                "up to %d on-times at once",
+                                served, slots, static_cast<unsigned long long>(entry), static_cast<unsigned long long>(exit),
+                                static_cast<unsigned long long>(spacing), overlap),
+                         misses);
+}
+
+// Every phase shed before the step is back within the bench budget of the boost entry
+void add_check(Session& session, uint32_t stages_before, uint64_t entry) {
+  Bench& bench = session.bench();
+  const uint32_t shed = session.phase_mask() & ~stages_before;
+  std::vector<std::string> misses;
+  if (shed == 0) misses.push_back("no phase was shed before the step, so the case did not arise");
+  if (entry == 0) misses.push_back("boost never set");
+  std::string detail;
+  for (int phase = 0; phase < kNumPhases && entry != 0; ++phase) {
+    if (!bit(shed, phase)) continue;
+    uint64_t back = 0;
+    for (const auto& pulse : bench.pulses().pulses()) {
+      if (pulse.phase == phase && pulse.start_edge >= entry && pulse.stage_enabled) {
+        back = pulse.start_edge;
+        break;
+      }
+    }
+    detail += format(" p%d %s", phase, back ? format("%.3f us", (back - entry) * kClockPeriodPs * 1e-6).c_str() : "never");
+    if (back == 0 || (back - entry) * kClockPeriodPs > kAddBudgetPs) {
+      misses.push_back(format("phase %d %s", phase,
+                              back ? format("first started %.3f us after boost set", (back - entry) * kClockPeriodPs * 1e-6).c_str()
+                                   : "never started again after boost set"));
+    }
+  }
+  session.report().check("shed phases added under boost", misses.empty(),
+                         format("shed before the step %02x, first start after boost:%s (bench limit %.0f us)", shed,
+                                detail.c_str(), ps_to_us(kAddBudgetPs)),
+                         misses);
+}
+
+}  // namespace
+
+int run_boost(const SimOptions& options) {
+  Report report(std::cout);
+  if (!options.load.is_step) {
+    report.fail("load step", "--load gives no step (use --load A:B)");
+    return report.finish();
+  }
+  const uint64_t at = to_ps(options.step_at_s);
+  const uint64_t end = options.until_given ? to_ps(options.until_s) : at + kTailPs;
+  if (end < at + kStatusSpanPs) {
+    report.fail("load step", "the run must last at least 40 us past the step");
+    return report.finish();
+  }
+
+  // Same step with boost disabled
+  SimOptions plain = options;
+  plain.settings.push_back({"BOOST_CFG", "EN", 0});
+  double plain_undershoot = 0.0;
+  {
+    Session session(plain, report);
+    if (!start_run(session, "boost disabled")) return report.finish();
+    const StepRun run = run_step_with_reads(session, at, end);
+    double vref = 0.0;
+    plain_undershoot = undershoot_of(session, at, end, vref);
+    int ones = 0;
+    for (const auto& read : run.reads) ones += read.boost ? 1 : 0;
+    std::vector<std::string> misses;
+    if (session.bench().rail().pgood_rise_ps() == 0) misses.push_back("power good never rose");
+    if (ones > 0) misses.push_back(format("%d STATUS reads showed BOOST set with BOOST_CFG.EN at 0", ones));
+    report.check("step without boost", misses.empty(),
+                 format("undershoot %.2f mV (reference %.4f V), %zu STATUS reads with BOOST clear", plain_undershoot * 1e3,
+                        vref, run.reads.size() - ones),
+                 misses);
+  }
+
+  // Step with boost as configured
+  Session session(options, report);
+  if (!start_run(session, "boost enabled")) return report.finish();
+  uint32_t config = 0;
+  session.read("BOOST_CFG", config);
+  const int on = static_cast<int>(session.field_of("BOOST_CFG", "ON", config));
+  const int off = static_cast<int>(session.field_of("BOOST_CFG", "OFF", config));
+  const bool enable = session.field_of("BOOST_CFG", "EN", config) != 0;
+  uint32_t dwell = 0;
+  session.read("SHED_DWELL", dwell);
+  const bool shedding = session.field_of("SHED_DWELL", "EN", dwell) != 0;
+  report.out() << format("BOOST_CFG: ON %d (%.1f mV), OFF %d (%.1f mV), EN %d\n", on, on * kAdcLsbV * 1e3, off,
+                         off * kAdcLsbV * 1e3, enable);
+  BoostWatch watch(on, off, enable);
+  session.bench().add_observer(&watch);
+  const StepRun run = run_step_with_reads(session, at, end);
+  double vref = 0.0;
+  const double undershoot = undershoot_of(session, at, end, vref);
+
+  if (!enable) report.fail("boost setup", "BOOST_CFG.EN is 0");
+  status_check(session, watch, run.reads, at);
+  uint64_t entry = 0;
+  uint64_t exit = 0;
+  hysteresis_check(session, watch, run.reads, on, off, at, entry, exit);
+  uint32_t pulse_config = 0;
+  session.read("PULSE_CFG", pulse_config);
+  starts_check(session, watch, entry, exit, session.field_of("PULSE_CFG", "MIN_OFF", pulse_config));
+  if (shedding) add_check(session, run.stages_before, entry);
+  report.check("undershoot with boost", undershoot <= plain_undershoot,
+               format("%.2f mV with boost, %.2f mV without (reference %.4f V)", undershoot * 1e3, plain_undershoot * 1e3,
+                      vref),
+               undershoot <= plain_undershoot
+                   ? std::vector<std::string>{}
+                   : std::vector<std::string>{format("%.2f mV with boost is worse than %.2f mV without", undershoot * 1e3,
+                                                     plain_undershoot * 1e3)});
+  session.common_checks(session.bench().rail().pgood_rise_ps());
+  return report.finish();
+}
+
+}  // namespace mrt::sim

@@ -132,10 +132,11 @@ with it. The targets are the requirements' figures.
 | Power good at 0.80 V | 262.7 us after rail enable | | `make test` (`top_startup_seed*`) |
 | Stopped line to coarse-only, stuck low and stuck high | in soft-start: 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each); in regulation at 60 A: 1.12, 1.05 and 1.74 switching periods | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`, `recov_stop_*`) |
 | Runaway line at startup to give-up | 0.71 us after the first attempt | 50 us | `make test` (`top_fault_runaway_startup`) |
-| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.63 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.94 mV on a single-phase rail at 20 A; 3.33 mV worst for PHASE_EN take-outs and add-backs and CAL_CTRL starts at 60 A | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse`, a known issue) |
+| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.63 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.94 mV on a single-phase rail at 20 A; 3.33 mV worst for PHASE_EN take-outs and add-backs and CAL_CTRL starts at 60 A | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse` and `recov_shed_boost_step_in_pulse`, known issues) |
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
+| Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, 40.61 mV with and without at 300 kHz; boost held for 0.36 us and 0.28 us | | `make test` (`top_boost_step`, `top_boost_step_shed`) |
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
@@ -150,7 +151,8 @@ with it. The targets are the requirements' figures.
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
-The loop registers are at their reset values in every figure above.
+The loop registers are at their reset values in every figure above, except
+BOOST_CFG in the boost row.
 
 ## Known issues
 
@@ -159,11 +161,24 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 - `recov_shed_boost_in_pulse` fails its rail window by about 60 mV. The test
   forces boost by setting BOOST_CFG.ON to 0 at 300 kHz, which starts every
   pickable phase at once. Its take-out checks pass, and the same stimulus
-  without the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV. The
-  bench cannot place a real load step so that boost starts inside one pulse.
-- No top-level test raises boost through a load step: the 20 A to 140 A
-  steps stay below BOOST_CFG.ON. Boost entry and exit are reached only by
-  the on-time unit testbench and by the forced boost above.
+  without the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV.
+- `recov_shed_boost_step_in_pulse` places a real 120 A load step at the start
+  of phase 7's pulse at 300 kHz, so that boost starts inside the pulse in
+  which the shed lands. The shed is cancelled as it must be, but the rail
+  leaves the 20 mV window by 19.3 mV below and 43.5 mV above. The step
+  alone gives 36 mV across the ESR, and with boost disabled the rail still
+  falls 39.3 mV, so the window cannot be held for this step. The overshoot
+  comes from boost running every phase back to back.
+- `top_boost_step_shed_on40` fails. With BOOST_CFG.ON at 20 mV and OFF at
+  10 mV at 300 kHz with shedding on, boost sets five times after the 20 A to
+  140 A step and a phase overcurrent hiccup follows. The design follows the
+  specified boost in every read and every start, so these thresholds are too
+  low for this plant. `top_boost_step_shed` passes with 30 mV and 15 mV.
+- The default BOOST_CFG.ON of 50 mV is not crossed by the 20 A to 140 A
+  steps, which fall 39.3 mV at 600 kHz and 40.6 mV at 300 kHz. The boost
+  tests lower ON for that reason, and boost never made the undershoot
+  smaller, because the lowest point comes before the first error sample
+  that sets it reaches the sequencer.
 - 22 of the 111 cover points are waived in `dv/tests/cover_waivers.txt`, each
   with the test that it still needs: the overvoltage and undervoltage
   responses, the latch and shutdown responses to a per-phase overcurrent,
