@@ -270,7 +270,8 @@ made, so the table lists no figure for it.
      - ``top_shed_addback_windows``, ``top_shed_addback_windows_seed2``
    * - Boost entry and exit
      - ``boost_entry``, ``boost_exit``
-     - waived
+     - ``top_boost_step``, ``top_boost_step_shed``,
+       ``recov_shed_boost_step_in_pulse``
    * - Minimum off-time holding a start while a request waits
      - ``min_off_holds_start``
      - ``top_step_600k``, ``top_step_shed``

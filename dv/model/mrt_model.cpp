@@ -784,7 +784,8 @@ void Model::sequence(uint64_t edge, bool trigger) {
   } else if (picks != 0 && !boost && trigger && !pending_) {
     loop_.override_trigger(false);
   } else {
-    new_pending = request && !boost && running;
+    // A request that finds no phase pickable is held, under boost as well
+    new_pending = request && (!boost || picks == 0) && running;
   }
   if (cycle >= options_.trace_from && cycle <= options_.trace_to && options_.progress != nullptr) {
     *options_.progress << format("[model] cycle %llu: u %d ramp %d trigger %d pending %d boost %d pickable %02x "

@@ -168,7 +168,8 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   leaves the 20 mV window by 19.3 mV below and 43.5 mV above. The step
   alone gives 36 mV across the ESR, and with boost disabled the rail still
   falls 39.3 mV, so the window cannot be held for this step. The overshoot
-  comes from boost running every phase back to back.
+  comes from boost running every phase back to back, and with ON at 15 mV
+  boost sets 92 times in the 300 us after the step.
 - `top_boost_step_shed_on40` fails. With BOOST_CFG.ON at 20 mV and OFF at
   10 mV at 300 kHz with shedding on, boost sets five times after the 20 A to
   140 A step and a phase overcurrent hiccup follows. The design follows the
