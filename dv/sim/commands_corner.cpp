@@ -916,6 +916,8 @@ int scenario_retry_addback(Session& session) {
   Report& report = session.report();
   Bench& bench = session.bench();
   const int phase = kShedPhase;
+  RingWatch rings;
+  bench.add_observer(&rings);
   session.set_check_empty_log(true);
   run_until_true(session, 600 * kPsPerUs, [&]() { return bench.rail().pgood_rise_ps() != 0; }, kPsPerUs);
   const WindowGrid grid = find_grid(session);
@@ -941,7 +943,7 @@ int scenario_retry_addback(Session& session) {
   if (run_misses.empty()) {
     ring_on = bench.now_ps();
     log_before = session.log().size();
-    first_window = grid.next_start(bench.edge() + kHealthEdges);
+    first_window = grid.next_start(rings.last_rise(phase, bench.edge()) + kFirstWindowEdges);
     glitch_ps = (first_window + (kSarWindows + 1) * kWindowPeriodEdges + 100) * kClockPeriodPs;
     FaultSpec glitch;
     glitch.kind = FaultSpec::Kind::kMeasGlitch;
