@@ -136,7 +136,7 @@ with it. The targets are the requirements' figures.
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, 40.61 mV with and without at 300 kHz; boost held for 0.36 us and 0.28 us | | `make test` (`top_boost_step`, `top_boost_step_shed`) |
+| Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, 40.61 mV with and without at 300 kHz, with boost held for 0.36 us and 0.28 us | | `make test` (`top_boost_step`, `top_boost_step_shed`) |
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
