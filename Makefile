@@ -43,7 +43,7 @@ FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/tests/cover_waivers.txt
 
-.PHONY: help lint lint-waivers elab test synth pnr pulse-gate formal coverage mutants clean
+.PHONY: help lint lint-waivers lint-format elab test synth pnr pulse-gate formal coverage mutants clean
 
 help:
 	@echo "make lint       Verilator -Wall and slang on the four shipped builds"
@@ -63,8 +63,19 @@ help:
 
 LINT_RUNS := $(foreach build,$(BUILDS),verilator-$(build) slang-$(build))
 
-lint: lint-waivers $(addprefix lint-,$(LINT_RUNS))
+lint: lint-waivers lint-format $(addprefix lint-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) runs clean"
+
+# Every RTL file as the formatter would write it
+lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
+	@bad=0; count=0; for file in $$(find $(MRT_RTL_ROOT) -name '*.sv' | sort); do \
+	  count=$$((count + 1)); \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; bad=1; }; \
+	done; \
+	[ $$count -gt 0 ] || { echo "lint: no RTL file found below $(MRT_RTL_ROOT)"; exit 1; }; \
+	[ $$bad -eq 0 ] || { echo "lint: format check FAILED, run verible-verilog-format --inplace on the files above"; exit 1; }; \
+	echo "lint: $$count RTL files formatted"
 
 # Each waiver must have a comment line, its reason, right above it
 lint-waivers:

@@ -271,14 +271,14 @@ package mrt_pkg;
   // strobe together when it leaves rotation, for a shed or a cleared PHASE_EN
   // bit alike, and add strobes when its return starts.
   typedef struct packed {
-    logic [NumPhases-1:0] start;
-    logic [NumPhases-1:0] active;
-    logic [NumPhases-1:0] shed;
-    logic [NumPhases-1:0] add;
-    logic [NumPhases-1:0] recal;
+    logic [NumPhases-1:0]     start;
+    logic [NumPhases-1:0]     active;
+    logic [NumPhases-1:0]     shed;
+    logic [NumPhases-1:0]     add;
+    logic [NumPhases-1:0]     recal;
     takeout_e [NumPhases-1:0] takeout;
-    logic [PhaseIdxW:0]   active_count;
-    logic                 pending;
+    logic [PhaseIdxW:0]       active_count;
+    logic                     pending;
   } seq_out_t;
 
   // On-time generator to sequencer, calibration and fault manager
@@ -332,9 +332,9 @@ package mrt_pkg;
   // recover strobes at a bad-pulse fallback to start an attempt on that line.
   typedef struct packed {
     logic [NumPhases-1:0] recover;
-    logic [NumLines-1:0] retry;
-    logic [NumLines-1:0] give_up;
-    logic                track_freeze;
+    logic [NumLines-1:0]  retry;
+    logic [NumLines-1:0]  give_up;
+    logic                 track_freeze;
   } fault_cal_t;
 
   // Fault manager to on-time, sequencer, reference and calibration
