@@ -989,7 +989,12 @@ void Model::apb(uint64_t edge) {
     // FAULT_CLEAR takes a latched rail to OFF
     const bool fault_clear = address == reg::kCtrl && !error && (now->pwdata & reg::kFaultClearBit) != 0 &&
                              (now->pstrb & 1u) != 0;
-    if (fault_clear && rail_ == RailState::kLatched) enter(RailState::kOff, edge, "CTRL.FAULT_CLEAR");
+    if (fault_clear && rail_ == RailState::kLatched) {
+      enter(RailState::kOff, edge, "CTRL.FAULT_CLEAR");
+
+      // OFF leaves for CALIBRATE while RAIL_EN stays set
+      if (rail_after) enter(RailState::kCalibrate, edge, "CTRL.RAIL_EN still set");
+    }
     if (((registers_.shadow(reg::kRefCfg) ^ ref_before) >> 16) != 0 && tick_locked_) {
       tick_locked_ = false;
       resync("tick", format("REF_CFG.TICK_DIV written at edge %llu; tick phase relearned", ull(edge)));
@@ -1042,6 +1047,12 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
     if (rail_ == RailState::kFault && (seen == RailState::kFaultOff || seen == RailState::kHiccupWait ||
                                        seen == RailState::kLatched)) {
       rail_ = seen;
+    } else if (seen == RailState::kLatched &&
+               (rail_ == RailState::kHiccupWait || rail_ == RailState::kFaultOff)) {
+      // A SOFTSTART entry answered by a latch at once moves neither the code
+      // nor the stages, so the read is the only sign of it
+      resync("rail", format("STATUS shows LATCHED at edge %llu after %s", ull(edge), rail_state_name(rail_)));
+      enter(RailState::kLatched, edge, "STATUS read");
     } else if (seen == RailState::kSoftstart &&
                (rail_ == RailState::kCalibrate || rail_ == RailState::kFault || rail_ == RailState::kFaultOff ||
                 rail_ == RailState::kHiccupWait)) {
