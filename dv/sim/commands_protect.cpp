@@ -281,6 +281,7 @@ class Protect {
   void check_stamp(const std::string& name, const LogEntry* entry, uint64_t raised_edge);
   void check_stages_off(const std::string& name, uint64_t from_edge, uint64_t to_edge);
   void check_response_timing(const Edge& rise, uint64_t down_edge);
+  void check_alert(uint64_t down_edge);
   void check_softstart(const std::string& name, uint64_t from_edge);
   void check_states(const std::string& name, uint64_t from_edge, uint64_t to_edge, uint32_t state);
   void check_entries(const std::vector<std::pair<int, int>>& expected);
@@ -494,6 +495,19 @@ void Protect::check_response_timing(const Edge& rise, uint64_t down_edge) {
                         static_cast<unsigned long long>(down_edge), static_cast<unsigned long long>(rise.edge))});
 }
 
+// The stages fall at the edge after the first cycle in the fault state, and
+// the alert is high in exactly the cycles of a fault state or a full log
+void Protect::check_alert(uint64_t down_edge) {
+  const auto& outputs = watch_->outputs();
+  uint64_t alert = 0;
+  for (uint64_t edge = down_edge > 64 ? down_edge - 64 : 0; edge < outputs.size() && alert == 0; ++edge) {
+    alert = outputs[edge].alert ? edge : 0;
+  }
+  report_.check("fault alert", down_edge != 0 && alert + 1 == down_edge,
+                format("fault_alert_o high from edge %llu, every ps_en_o low from edge %llu, expected one edge before",
+                       static_cast<unsigned long long>(alert), static_cast<unsigned long long>(down_edge)));
+}
+
 // Code from 0 in steps of SS_STEP at the ticks up to VBOOT
 void Protect::check_softstart(const std::string& name, uint64_t from_edge) {
   std::vector<std::string> misses;
@@ -691,6 +705,7 @@ int Protect::run() {
   const uint64_t down = stages_down_edge(first_rise.edge);
   if (response_ != Response::kLog) {
     check_response_timing(first_rise, down);
+    check_alert(down);
     move_load_after_fault();
   }
   if (cause_ == Cause::kOcPhase) {
@@ -947,12 +962,12 @@ int Protect::run() {
                            worst * 1e3, ps_to_us(kRecoveryPs), low * 1e3, high * 1e3),
                     misses);
 
-      // Alert from the flop that follows the log: the entry is in from t+3
+      // Alert high exactly while the log holds the entry, from t+3
       uint64_t alert = 0;
       const auto& outputs = watch.outputs();
       for (uint64_t edge = arm_edge; edge < outputs.size() && alert == 0; ++edge) alert = outputs[edge].alert ? edge : 0;
-      report_.check("fault alert", alert >= first_rise.edge + 3 && alert <= first_rise.edge + 4,
-                    format("fault_alert_o high from edge %llu, cause raised in cycle %llu, allowed t+3 to t+4",
+      report_.check("fault alert", alert == first_rise.edge + 3,
+                    format("fault_alert_o high from edge %llu, cause raised in cycle %llu, expected t+3",
                            static_cast<unsigned long long>(alert), static_cast<unsigned long long>(first_rise.edge)));
 
       // One entry per rise while the rail ran
