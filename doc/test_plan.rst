@@ -152,7 +152,22 @@ because the feature or the test is not built yet.
        ``top_oc_total_responses``, ``top_oc_phase_held``
      - written for over-temperature shutdown, every total overcurrent
        response and per-phase overcurrent hiccup and log only, the others
-       are planned
+       in the row below
+   * - Each protection from regulation at 12 V, 0.8 V, 600 kHz and eight
+       phases: overvoltage after a load release and undervoltage after a load
+       step, each with latch, shutdown, hiccup and log only, per-phase
+       overcurrent from a sense offset with latch and shutdown, and
+       over-temperature on a ramp with latch, hiccup and log only. Each run
+       checks the entry, the state, the stages, the restart and the hiccup
+       count, and the hiccup runs reach the hiccup limit or its clearing
+     - ``top_prot_ov_latch``, ``top_prot_ov_shutdown``,
+       ``top_prot_ov_hiccup``, ``top_prot_ov_log_only``,
+       ``top_prot_uv_latch``, ``top_prot_uv_shutdown``,
+       ``top_prot_uv_hiccup``, ``top_prot_uv_log_only``,
+       ``top_prot_oc_phase_latch``, ``top_prot_oc_phase_shutdown``,
+       ``top_prot_ot_latch``, ``top_prot_ot_hiccup``,
+       ``top_prot_ot_log_only``
+     - written
    * - Rail enabled before the first temperature sample, no over-temperature
      - ``top_temp_late``
      - written
@@ -236,8 +251,9 @@ made, so the table lists no figure for it.
    * - Rail causes
      - ``rail_oc_total``, ``rail_overtemp``, ``rail_oc_phase``,
        ``rail_overvoltage``, ``rail_undervoltage``
-     - ``top_hiccup_limit``, ``top_protect_states``, ``top_oc_phase_held``;
-       the last two are waived
+     - ``top_hiccup_limit``, ``top_protect_states``, ``top_oc_phase_held``,
+       ``top_prot_ov_*`` (``rail_overvoltage``), ``top_prot_uv_*``
+       (``rail_undervoltage``)
    * - Each retry count and the give-up on a phase line
      - ``phase_line_retry_1`` to ``phase_line_retry_3``,
        ``phase_line_gives_up``
@@ -286,10 +302,14 @@ made, so the table lists no figure for it.
      - ``top_hiccup_limit``, ``top_oc_total_responses`` (every
        ``oc_total_`` point), ``top_oc_phase_held`` (``oc_phase_hiccup``,
        ``oc_phase_log_only``), ``top_protect_states``
-       (``overtemp_shutdown``); the other 13 are waived
+       (``overtemp_shutdown``), and for every ``ov_``, ``uv_`` and
+       ``overtemp_`` point and ``oc_phase_latch`` and ``oc_phase_shutdown``
+       the ``top_prot_`` test of the same cause and response (for example
+       ``top_prot_ov_log_only`` for ``ov_log_only`` and
+       ``top_prot_ot_hiccup`` for ``overtemp_hiccup``)
    * - Hiccup limit reached
      - ``rail_hiccup_limit``
-     - ``top_hiccup_limit``
+     - ``top_hiccup_limit``, ``top_prot_ov_hiccup``, ``top_prot_ot_hiccup``
    * - Commit of each group at its safe point
      - ``commit_loop``, ``commit_timing``, ``commit_isense``,
        ``commit_limits``
