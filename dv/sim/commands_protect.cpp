@@ -252,6 +252,7 @@ class Protect {
   ProtectWatch* watch_ = nullptr;
   std::vector<StateRead> reads_;
   size_t arm_log_ = 0;
+  int oc_index_ = -1;
 
   const char* cause_name() const {
     static const char* const names[] = {"overvoltage", "undervoltage", "per-phase overcurrent", "over-temperature"};
@@ -568,9 +569,8 @@ void Protect::check_entries(const std::vector<std::pair<int, int>>& expected) {
   }
   for (size_t index = 0; index < std::min(entries.size(), expected.size()); ++index) {
     const LogEntry& entry = entries[index];
-    const bool index_good = cause_ == Cause::kOcPhase && entry.cause == kCausePhaseOvercurrent
-                                ? true
-                                : entry.index == 0;
+    // Only an overcurrent entry has an index that the specification gives
+    const bool index_good = entry.cause != kCausePhaseOvercurrent || entry.index == oc_index_;
     const bool action_good = expected[index].second < 0 || entry.action == expected[index].second;
     if (entry.source != kSourceRail || entry.cause != expected[index].first || !action_good ||
         entry.repeats != 1 || !index_good) {
@@ -698,6 +698,7 @@ int Protect::run() {
     return report_.finish();
   }
   const Edge first_rise = *rise;
+  oc_index_ = first_rise.index;
   const uint64_t response_edge = now_edge();
   out << format("%s raised in cycle %llu (%.3f us), %s seen at %.3f us\n", cause_name(),
                 static_cast<unsigned long long>(first_rise.edge), ps_to_us(first_rise.edge * kClockPeriodPs),
