@@ -16,6 +16,7 @@ int run_recover(const SimOptions& options);
 int run_selftest(const SimOptions& options);
 int run_corner(const SimOptions& options);
 int run_boost(const SimOptions& options);
+int run_protect(const SimOptions& options);
 
 class Session;
 

@@ -47,6 +47,7 @@ int main(int argc, char** argv) {
     if (options.command == "selftest") return mrt::sim::run_selftest(options);
     if (options.command == "corner") return mrt::sim::run_corner(options);
     if (options.command == "boost") return mrt::sim::run_boost(options);
+    if (options.command == "protect") return mrt::sim::run_protect(options);
     if (options.command == "help") {
       std::cout << mrt::sim::usage_text();
       return 0;
