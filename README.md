@@ -213,7 +213,18 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   cycle. It follows line readiness, the shed mark and the exact pulse-done of
   a draining phase from the ports, and reports every resynchronization. The
   fallback, recovery and take-out sequences are checked by the bench's
-  `recover` and `corner` commands from the specification.
+  `recover` and `corner` commands from the specification, and the protection
+  responses by its `protect` command.
+- The specification gives no cycle count from the sample that raises a
+  protection cause to the stage enables falling, so the `protect` tests
+  accept the fall 2 to 4 cycles after that cycle (the design takes 2). It
+  also gives no action code for the hiccup-limit entry and no index for rail
+  entries other than overcurrent, and the tests do not check them.
+- A shutdown on overvoltage lasts until the output has fallen below
+  OV_CFG.THRESHOLD, about 220 us in `top_prot_ov_shutdown`, because the
+  reference code is 0 in FAULT_OFF and the error is then minus the output.
+  A shutdown on undervoltage restarts at once, because undervoltage is
+  masked without power good. Both follow the specification's rules.
 - The layout slack figures are timed on wires extracted from the routed
   layout with the PDK's one set of extraction rules, which serves both
   corners, so the RC spread between the corners is not modelled. The layout
