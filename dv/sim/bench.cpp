@@ -84,6 +84,13 @@ Bench::Bench(const SimOptions& options, std::unique_ptr<Dut> dut)
     lines_.emplace_back(new DelayLine(index, options.seed, line_params));
   }
   if (options.boundary_given) place_lines(options);
+  for (const auto& delay : options.line_delays) {
+    if (delay.has_time) {
+      timed_delays_.push_back(delay);
+    } else {
+      lines_[delay.line]->set_process_factor(delay.factor);
+    }
+  }
   for (const auto& fault : options.faults) {
     if (fault.kind == FaultSpec::Kind::kTrimNonmono) lines_[fault.line]->set_nonmono(fault.code, kNonmonoFactor);
   }
@@ -135,6 +142,14 @@ void Bench::run_until_ps(uint64_t time_ps) {
 void Bench::half_cycle() {
   if (!clock_high_) {
     const uint64_t rise_ps = (edge_ + 1) * kClockPeriodPs;
+
+    // Change a line's delay at its time; the ring takes it from its next toggle
+    for (auto& delay : timed_delays_) {
+      if (delay.has_time && static_cast<double>(rise_ps) * 1e-12 >= delay.time_s) {
+        lines_[delay.line]->set_process_factor(delay.factor);
+        delay.has_time = false;
+      }
+    }
     process_line_events(rise_ps);
     plant_.advance_to(rise_ps);
     now_ps_ = rise_ps;

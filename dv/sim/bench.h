@@ -85,6 +85,7 @@ class Bench {
   uint64_t apb_timeouts_ = 0;
   uint64_t evaluations_ = 0;
   std::vector<int> placed_codes_;
+  std::vector<LineDelayChange> timed_delays_;
 
   void place_lines(const SimOptions& options);
   void half_cycle();

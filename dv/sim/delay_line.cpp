@@ -42,6 +42,12 @@ void DelayLine::set_nonmono(int code, double factor) {
   build_prefix();
 }
 
+void DelayLine::set_process_factor(double factor) {
+  if (factor <= 0.0) return;
+  process_factor_ = factor;
+  build_prefix();
+}
+
 void DelayLine::place(int code, double count, double temp_c) {
   if (code < 0 || code >= kTrimCodes || count <= 0.0) return;
   process_factor_ *= ring_count(code, temp_c) / count;

@@ -52,6 +52,9 @@ class DelayLine {
   // Make one code short (non-monotonic trim law)
   void set_nonmono(int code, double factor);
 
+  // Replace the drawn process factor
+  void set_process_factor(double factor);
+
   // Scale the process factor so that a code gives a chosen ring count
   void place(int code, double count, double temp_c);
   double ring_count(int trim, double temp_c) const { return kRingWindowPs / (2.0 * pass_ps(trim, temp_c)); }

@@ -178,10 +178,29 @@ FaultSpec parse_fault(const std::string& text) {
   return fault;
 }
 
+LineDelayChange parse_line_delay(const std::string& text) {
+  LineDelayChange delay;
+  std::string rest = text;
+  const auto at = rest.find('@');
+  if (at != std::string::npos) {
+    delay.has_time = true;
+    delay.time_s = parse_time(rest.substr(at + 1));
+    rest = rest.substr(0, at);
+  }
+  const auto equals = rest.find('=');
+  if (equals == std::string::npos) throw std::runtime_error("--line-delay takes N=FACTOR[@T], not '" + text + "'");
+  const std::string target = rest.substr(0, equals);
+  delay.line = target == "replica" ? kMaxPhases : static_cast<int>(parse_unsigned(target, "line"));
+  if (delay.line > kMaxPhases) throw std::runtime_error("--line-delay line out of range in '" + text + "'");
+  delay.factor = parse_number(rest.substr(equals + 1), "--line-delay factor");
+  if (delay.factor <= 0.0) throw std::runtime_error("--line-delay factor must be positive in '" + text + "'");
+  return delay;
+}
+
 std::string usage_text() {
   return
       "usage: mrt_sim COMMAND [ARG] [options]\n"
-      "commands: startup | step | drift | fault | recover | regs SCRIPT | corner SCENARIO | selftest\n"
+      "commands: startup | step | drift | fault | recover | regs SCRIPT | corner SCENARIO | calfault SCENARIO | selftest\n"
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
@@ -189,6 +208,7 @@ std::string usage_text() {
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
       "  --write T:REG.FIELD=VALUE (repeatable) --boundary COUNT[:COUNT]\n"
+      "  --line-delay N=FACTOR[@T] (repeatable, N 0 to 7 or replica)\n"
       "  --event WHEN:REG.FIELD=VALUE[,...][,commit] (recover, repeatable)\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
@@ -311,6 +331,8 @@ SimOptions parse_options(int argc, char** argv) {
     } else if (flag == "--boundary") {
       options.boundary = parse_range(need_value(flag), flag);
       options.boundary_given = true;
+    } else if (flag == "--line-delay") {
+      options.line_delays.push_back(parse_line_delay(need_value(flag)));
     } else if (flag == "--no-ins-offset") {
       options.ins_offset_auto = false;
     } else if (flag == "--no-regulation") {

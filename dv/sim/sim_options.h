@@ -24,6 +24,14 @@ struct FaultSpec {
   bool clear_at_ring = false;
 };
 
+// A line's process factor replaced by a chosen one, from time zero or from T
+struct LineDelayChange {
+  int line = 0;
+  double factor = 1.0;
+  bool has_time = false;
+  double time_s = 0.0;
+};
+
 // A value or an A:B pair (current or temperature)
 struct Range {
   double from = 0.0;
@@ -65,6 +73,9 @@ struct SimOptions {
   // Ring count of every line at its placed code, drawn in [from, to]
   Range boundary{};
   bool boundary_given = false;
+
+  // Lines slowed or sped up past their trim range (--line-delay)
+  std::vector<LineDelayChange> line_delays;
 
   // Plant
   double inductance = 150e-9;
@@ -130,6 +141,8 @@ double parse_time(const std::string& text);
 FaultSpec parse_fault(const std::string& text);
 
 TimedSetting parse_timed_setting(const std::string& text);
+
+LineDelayChange parse_line_delay(const std::string& text);
 
 std::string usage_text();
 
