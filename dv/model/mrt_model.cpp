@@ -794,13 +794,13 @@ void Model::sequence(uint64_t edge, bool trigger) {
   }
   pending_ = new_pending;
   last_picks_ = observed;
-  check_interleave(cycle + 2, observed, boost);
+  check_interleave(cycle + 2, observed, boost, over_limit);
 
   // A trigger from a new PID output starts the latency watch
   if (loop_.trigger_from_sample() && pickable != 0) latency_watch_.push_back({loop_.trigger_sample_edge(), edge});
 }
 
-void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
+void Model::check_interleave(uint64_t start, uint32_t observed, bool boost, uint32_t over_limit) {
   if (observed == 0) return;
   const uint64_t from = start > kSteadyCycles ? start - kSteadyCycles : 0;
   const bool quiet = start > last_loud_sample_ + kSteadyCycles && start > enable_change_ + kEnableSettleCycles;
@@ -813,9 +813,10 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost) {
     return;
   }
 
-  // Next active phase in rotation, and spacing against the running mean
+  // Next active phase in rotation, and spacing against the running mean. A
+  // phase over its current limit at the pick is skipped, so it is not expected.
   const PortSample* enables = sample(start);
-  const uint32_t active = enables != nullptr ? enables->ps_en : 0;
+  const uint32_t active = (enables != nullptr ? enables->ps_en : 0) & ~over_limit;
   int expected = phase;
   for (int offset = 1; offset <= kNumPhases; ++offset) {
     const int next = (interleave_phase_ + offset) % kNumPhases;

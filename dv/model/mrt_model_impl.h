@@ -277,7 +277,7 @@ class Model : public ReferenceModel {
   uint64_t setup_edge_ = 0;
   uint64_t skipped_transfers_ = 0;
   void score_latency(uint64_t edge);
-  void check_interleave(uint64_t start, uint32_t observed, bool boost);
+  void check_interleave(uint64_t start, uint32_t observed, bool boost, uint32_t over_limit);
   int interleave_phase_ = -1;
   uint64_t interleave_cycle_ = 0;
   double spacing_mean_ = 0.0;
