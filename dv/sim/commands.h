@@ -15,6 +15,7 @@ int run_regs(const SimOptions& options);
 int run_recover(const SimOptions& options);
 int run_selftest(const SimOptions& options);
 int run_corner(const SimOptions& options);
+int run_calfault(const SimOptions& options);
 
 class Session;
 

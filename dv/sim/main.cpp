@@ -46,6 +46,7 @@ int main(int argc, char** argv) {
     if (options.command == "recover") return mrt::sim::run_recover(options);
     if (options.command == "selftest") return mrt::sim::run_selftest(options);
     if (options.command == "corner") return mrt::sim::run_corner(options);
+    if (options.command == "calfault") return mrt::sim::run_calfault(options);
     if (options.command == "help") {
       std::cout << mrt::sim::usage_text();
       return 0;
