@@ -170,6 +170,28 @@ because the feature or the test is not built yet.
        aborts and deltas out of rotation
      - ``tb_cal_*`` (``dv/tb/cal/tests.txt``)
      - written
+   * - Phase line whose trim range ends short of the target or past it, with
+       SAR on a rail, three retries, the give-up, a coarse-only phase and a
+       regulated rail
+     - ``top_cal_sar_rail_slow``, ``top_cal_sar_rail_fast``
+     - written
+   * - Replica stopped, ending on a rail or failing its bracket while it
+       tracks, each with its retries, the tracking freeze and no phase delta
+       afterwards
+     - ``top_replica_ring_stop``, ``top_replica_sar_rail``,
+       ``top_replica_bracket_fail``
+     - written, the bracket failure comes at startup because the
+       non-monotonic trim acts from time zero
+   * - Replica drift past DRIFT_BOUND, no delta from the bad window, and a
+       passing retry
+     - ``top_replica_drift``
+     - written, fails (a known issue)
+   * - Request held by MIN_OFF and served past a phase over its current limit
+     - ``top_pending_passes_held_phase``
+     - written
+   * - Rail stopped while a taken-out phase drains its pulse, and a restart
+     - ``top_takeout_drain_rail_off``
+     - written
 
 Measured cover points
 ~~~~~~~~~~~~~~~~~~~~~
