@@ -165,6 +165,12 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   pickable phase at once. Its take-out checks pass, and the same stimulus
   without the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV. The
   bench cannot place a real load step so that boost starts inside one pulse.
+- `top_replica_drift` fails. The replica logs a drift when its next step
+  would take it past DRIFT_BOUND, so its tracked code, which CAL_TABLE shows,
+  is still exactly DRIFT_BOUND from the calibrated code. The Causes table of
+  the specification raises the drift only once the code is more than
+  DRIFT_BOUND away. The retry passes, and no phase trim moves on the drift
+  window.
 - No top-level test raises boost through a load step: the 20 A to 140 A
   steps stay below BOOST_CFG.ON. Boost entry and exit are reached only by
   the on-time unit testbench and by the forced boost above.
