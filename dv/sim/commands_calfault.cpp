@@ -249,16 +249,19 @@ void give_up_check(Session& session, const std::string& name, const std::vector<
                               cause, action, repeats));
     }
 
-    // CAL_TABLE read just after the entry: the retries started so far and the cause
+    // CAL_TABLE read just after the entry: the retries started so far and the
+    // cause. A retry answered in CALIBRATE starts at once and may already count.
     if (!entry.has_line_words) {
       misses.push_back(format("entry %d: CAL_TABLE not read with it", repeats));
       continue;
     }
-    const uint32_t retries = session.field_of("CAL_TABLE[0]", "RETRIES", entry.table_word);
-    const uint32_t table_cause = session.field_of("CAL_TABLE[0]", "CAUSE", entry.table_word);
-    if (static_cast<int>(retries) != repeats - 1 || static_cast<int>(table_cause) != entry.cause) {
-      misses.push_back(format("entry %d: CAL_TABLE %08x shows retries %u cause %u, expected %d and %d", repeats,
-                              entry.table_word, retries, table_cause, repeats - 1, entry.cause));
+    const int retries = static_cast<int>(session.field_of("CAL_TABLE[0]", "RETRIES", entry.table_word));
+    const int table_cause = static_cast<int>(session.field_of("CAL_TABLE[0]", "CAUSE", entry.table_word));
+    const int least = repeats - 1;
+    const int most = repeats == kAttemptsToGiveUp ? least : repeats;
+    if (retries < least || retries > most || table_cause != entry.cause) {
+      misses.push_back(format("entry %d: CAL_TABLE %08x shows retries %d cause %d, expected %d to %d and %d", repeats,
+                              entry.table_word, retries, table_cause, least, most, entry.cause));
     }
   }
   if (entries.size() != kAttemptsToGiveUp) {
