@@ -248,13 +248,15 @@ made, so the table lists no figure for it.
        ``phase_line_sar_rail``
      - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``,
        ``top_ring_stop_mid_sar``, ``top_shed_retry_addback`` (a known issue,
-       for the glitch); ``phase_line_sar_rail`` is waived
+       for the glitch), ``top_cal_sar_rail_slow`` and
+       ``top_cal_sar_rail_fast`` (``phase_line_sar_rail``)
    * - Line causes on the replica
      - ``replica_meas_glitch``, ``replica_ring_runaway``,
        ``replica_ring_stopped``, ``replica_sar_rail``,
        ``replica_bracket_fail``, ``replica_drift``
-     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``; the last
-       four are waived
+     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``,
+       ``top_replica_ring_stop``, ``top_replica_sar_rail``,
+       ``top_replica_bracket_fail``, ``top_replica_drift`` (a known issue)
    * - Rail causes
      - ``rail_oc_total``, ``rail_overtemp``, ``rail_oc_phase``,
        ``rail_overvoltage``, ``rail_undervoltage``
@@ -288,7 +290,8 @@ made, so the table lists no figure for it.
    * - Request passed over a phase that is not pickable, and a pending
        request passed over one
      - ``request_passes_phase``, ``pending_passes_phase``
-     - ``top_oc_phase_held``; ``pending_passes_phase`` is waived
+     - ``top_oc_phase_held``, ``top_pending_passes_held_phase``
+       (``pending_passes_phase``)
    * - Phase shed and added back
      - ``phase_shed``, ``phase_added``
      - ``top_step_shed``
@@ -301,7 +304,8 @@ made, so the table lists no figure for it.
        ``takeout_recal_to_out``, ``takeout_out_to_in``,
        ``takeout_in_to_out``, ``takeout_drain_to_out``,
        ``takeout_recal_to_in``
-     - ``top_phase_en_pulse_300k``; the last three are waived
+     - ``top_phase_en_pulse_300k``, ``top_takeout_drain_rail_off``
+       (``takeout_drain_to_out``)
    * - Each protection with each response
      - ``ov_``, ``uv_``, ``oc_phase_``, ``oc_total_`` and ``overtemp_``, each
        with ``latch``, ``shutdown``, ``hiccup`` and ``log_only``

@@ -174,12 +174,10 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 - No top-level test raises boost through a load step: the 20 A to 140 A
   steps stay below BOOST_CFG.ON. Boost entry and exit are reached only by
   the on-time unit testbench and by the forced boost above.
-- 22 of the 111 cover points are waived in `dv/tests/cover_waivers.txt`, each
+- 15 of the 111 cover points are waived in `dv/tests/cover_waivers.txt`, each
   with the test that it still needs: the overvoltage and undervoltage
   responses, the latch and shutdown responses to a per-phase overcurrent,
-  three of the over-temperature responses, replica causes other than glitch
-  and runaway, a SAR on a rail on a phase line, a pending trigger passed over
-  an ineligible phase, and the take-out move from draining to out.
+  and three of the over-temperature responses.
 - A held background retry is dropped when the rail stops, hiccups or shuts
   down. After a hiccup or shutdown the phase switches coarse-only until it is
   taken out and back, calibrated through CAL_CTRL or the rail is restarted.
