@@ -171,6 +171,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   the specification raises the drift only once the code is more than
   DRIFT_BOUND away. The retry passes, and no phase trim moves on the drift
   window.
+- PHASE_STATE.ACTIVE reads 0 while the rail is off, although the phases that
+  are still wanted stay in IN. The specification defines ACTIVE as IN or
+  DRAIN but gives it a reset value of 0 with every phase in IN, so
+  `top_takeout_drain_rail_off` judges ACTIVE only once the rail regulates
+  again.
 - No top-level test raises boost through a load step: the 20 A to 140 A
   steps stay below BOOST_CFG.ON. Boost entry and exit are reached only by
   the on-time unit testbench and by the forced boost above.
