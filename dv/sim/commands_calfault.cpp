@@ -314,10 +314,10 @@ void others_passed_check(Session& session, uint32_t failing) {
 
 // Causes of other lines only where a retry of that line passed, as a line
 // drifting during a ramp can fail its first attempt
-void no_other_cause_check(Session& session, int line) {
+void no_other_cause_check(Session& session, int line, uint64_t judged_from = 0) {
   std::vector<std::string> misses = session.cause_log_misses();
   for (const auto& entry : session.log()) {
-    if (entry.source == kSourceLine && entry.index == line) continue;
+    if (entry.source == kSourceLine && entry.index == line && entry.seen_ps >= judged_from) continue;
     bool passed_later = false;
     if (entry.source == kSourceLine && entry.action == kActionRetry) {
       passed_later = session.first_bit_set(session.cal_results(), field_lsb("CAL_RESULT", "PASSED") + entry.index,
@@ -432,11 +432,16 @@ int scenario_replica(Session& session) {
 
   const CalSettings cal = read_cal_settings(session);
   const DelayLine& model = bench.line(kReplicaLine);
-  const std::vector<LogEntry> entries = line_entries(session, kReplicaLine);
+  const uint64_t first_pass = session.first_bit_set(session.cal_results(), field_lsb("CAL_RESULT", "PASSED") + kReplicaLine, 0);
+
+  // A startup attempt can fail on a ramp and pass on its retry, so only the
+  // entries from the fault on, or from the first pass for a drift, are judged
+  const uint64_t judged_from = kind == ReplicaFault::kNonmono ? 0 : kind == ReplicaFault::kNone ? first_pass : inject;
+  const std::vector<LogEntry> entries = line_entries(session, kReplicaLine, judged_from);
   const uint64_t pgood = bench.rail().pgood_rise_ps();
   const double tsw_ps = session.tsw_ps();
-  report.out() << format("replica: %zu entries, calibration settings target %d, drift bound %d, tracking threshold %d\n",
-                         entries.size(), cal.target, cal.drift_bound, cal.track_threshold);
+  report.out() << format("replica: %zu entries from %.3f us, calibration settings target %d, drift bound %d, tracking threshold %d\n",
+                         entries.size(), ps_to_us(judged_from), cal.target, cal.drift_bound, cal.track_threshold);
 
   // Replica code history from its trim
   auto replica_code_at = [&](uint64_t time_ps) {
@@ -447,7 +452,6 @@ int scenario_replica(Session& session) {
     }
     return code;
   };
-  const uint64_t first_pass = session.first_bit_set(session.cal_results(), field_lsb("CAL_RESULT", "PASSED") + kReplicaLine, 0);
 
   // Print the replica's code steps and the phase deltas that follow each
   std::string steps;
@@ -635,7 +639,7 @@ int scenario_replica(Session& session) {
                            bench.temperature_at(to));
     on_time_check(session, "on-time", from, to, 0);
   }
-  no_other_cause_check(session, kReplicaLine);
+  no_other_cause_check(session, kReplicaLine, judged_from);
   power_good_check(session, kPgoodBudgetPs);
   session.common_checks(pgood);
   return report.finish();
