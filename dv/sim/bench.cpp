@@ -143,7 +143,7 @@ void Bench::half_cycle() {
   if (!clock_high_) {
     const uint64_t rise_ps = (edge_ + 1) * kClockPeriodPs;
 
-    // Change a line's delay at its time; the ring takes it from its next toggle
+    // Change a line's delay at its time, which a running ring takes from its next toggle
     for (auto& delay : timed_delays_) {
       if (delay.has_time && static_cast<double>(rise_ps) * 1e-12 >= delay.time_s) {
         lines_[delay.line]->set_process_factor(delay.factor);

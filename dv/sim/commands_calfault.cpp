@@ -479,13 +479,13 @@ int scenario_replica(Session& session) {
       if (first_pass == 0 || first_pass > inject) setup.push_back("the replica had not passed before the stop");
       break;
     case ReplicaFault::kLineDelay: {
-      // The tracked code after the change reads below MIN_COUNT, above
-      // MAX_COUNT, or walks to the drift bound; every retry is a fresh attempt
+      // The tracked code after the change reads below MIN_COUNT or above
+      // MAX_COUNT, or the window that holds the change disagrees with its
+      // partner. A smaller step walks the code to the drift bound. Every retry
+      // is a fresh attempt.
       const double temp = bench.temperature_at(inject);
       const int code = replica_code_at(inject);
       const double count = model.ring_count(code, temp);
-      // The window that holds the change reads between the old and the new
-      // count, so it disagrees with its partner unless the step is small
       DelayLineParams params;
       params.spread = options.spread;
       params.mismatch = options.mismatch;
@@ -674,7 +674,7 @@ int scenario_pending(Session& session) {
   const uint64_t pgood = bench.rail().pgood_rise_ps();
 
   // Starts of the other phases against the minimum off-time after their own
-  // pulse-done; a start on the first allowed edge had its request waiting
+  // pulse-done. A start on the first allowed edge had its request waiting.
   const uint64_t off_edges = std::max<uint64_t>(min_off, 4);
   std::vector<const PulseRecord*> last(kNumPhases, nullptr);
   std::vector<std::string> misses;
