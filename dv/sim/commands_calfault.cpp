@@ -759,12 +759,17 @@ class PhaseWatch : public PortObserver {
   std::vector<Cycle> cycles_;
 };
 
-// The rail stopped while a phase drains its last pulse, then restarted
+// The rail stopped while a phase drains its last pulse, then restarted. The
+// stop is a cleared CTRL.RAIL_EN, or with "shutdown" an over-temperature
+// shutdown from a lowered OT_CFG.LIMIT, timed so that a temperature sample
+// falls inside the drain.
 
 int scenario_drain_stop(Session& session) {
   Report& report = session.report();
   Bench& bench = session.bench();
   const SimOptions& options = session.options();
+  const bool shutdown = options.arguments.size() > 1 && options.arguments[1] == "shutdown";
+  const uint32_t ot_limit = read_field(session, "OT_CFG", "LIMIT");
   const int phase = session.enabled_phases() - 1;
   const uint32_t all = session.phase_mask();
   const uint32_t without = all & ~(1u << phase);
@@ -783,22 +788,42 @@ int scenario_drain_stop(Session& session) {
     }, 0);
   };
 
-  // Take the phase out ten cycles into a pulse
+  // Bench figures: the take-out is applied some 50 cycles after the pulse
+  // starts, and a shutdown takes effect within a few cycles of its sample
+  constexpr uint64_t kSampleAfterStartEdges = 70;
+  constexpr uint64_t kSampleBeforeEndEdges = 15;
+  constexpr uint64_t kShutdownEdges = 8;
+  auto sample_after = [](uint64_t edge) {
+    uint64_t sample = edge - edge % kTempPeriodCycles + kTempOffsetCycles;
+    if (sample < edge) sample += kTempPeriodCycles;
+    return sample;
+  };
+
+  // Take the phase out ten cycles into a pulse. For a shutdown the pulse must
+  // hold a temperature sample after the take-out, judged on the last width.
   session.run_until(at, kPollPs);
-  const size_t seen = bench.pulses().pulses().size();
+  size_t next_index = bench.pulses().pulses().size();
+  uint64_t width_edges = 0;
   const PulseRecord* pulse = nullptr;
   auto find_pulse = [&] {
     const auto& pulses = bench.pulses().pulses();
-    for (size_t index = seen; index < pulses.size(); ++index) {
-      if (pulses[index].phase == phase) {
-        pulse = &pulses[index];
+    for (; next_index < pulses.size(); ++next_index) {
+      const PulseRecord& record = pulses[next_index];
+      if (record.phase != phase) continue;
+      const uint64_t sample = sample_after(record.start_edge + kSampleAfterStartEdges);
+      if (!shutdown || (width_edges > 0 && sample + kSampleBeforeEndEdges <= record.start_edge + width_edges)) {
+        pulse = &record;
         return true;
       }
+      if (!record.fell) return false;
+      width_edges = record.width_ps() / kClockPeriodPs;
     }
     return false;
   };
-  if (!run_until_true(session, at + 20 * kPsPerUs, find_pulse, 0)) {
-    report.fail("pulse", format("phase %d gave no pulse within 20 us of %.1f us", phase, ps_to_us(at)));
+  const uint64_t search_ps = (shutdown ? 800 : 20) * kPsPerUs;
+  if (!run_until_true(session, at + search_ps, find_pulse, 0)) {
+    report.fail("pulse", format("phase %d gave no fitting pulse within %.0f us of %.1f us", phase, ps_to_us(search_ps),
+                                ps_to_us(at)));
     return report.finish();
   }
   const uint64_t start_edge = pulse->start_edge;
@@ -806,19 +831,27 @@ int scenario_drain_stop(Session& session) {
   bench.run_until_ps((start_edge + 10) * kClockPeriodPs);
   watch.start();
   const uint64_t commit_edge = bench.edge();
+  if (shutdown) session.modify("OT_CFG", {{"LIMIT", 0}});
   const bool committed = commit_mask(without);
   const uint64_t applied_edge = bench.edge();
 
   // Stop the rail before the pulse-done
-  session.write("CTRL", 0);
-  const uint64_t stop_edge = bench.edge();
+  uint64_t stop_edge = 0;
+  if (shutdown) {
+    stop_edge = sample_after(start_edge + kSampleAfterStartEdges);
+    run_until_true(session, (stop_edge + 4 * kShutdownEdges) * kClockPeriodPs, [&] { return bench.outputs().ps_en == 0; }, 0);
+  } else {
+    session.write("CTRL", 0);
+    stop_edge = bench.edge();
+  }
   const PulseRecord& drained = bench.pulses().pulses()[pulse_index];
   const bool in_pulse = !drained.fell || drained.fall_ps >= stop_edge * kClockPeriodPs;
   report.check("stop inside the pulse", committed && in_pulse,
                format("phase %d pulse from edge %llu, PHASE_EN 0x%02x committed at edge %llu and applied by edge %llu, "
-                      "CTRL.RAIL_EN cleared at edge %llu, pulse %s",
+                      "%s at edge %llu, pulse %s",
                       phase, static_cast<unsigned long long>(start_edge), without,
                       static_cast<unsigned long long>(commit_edge), static_cast<unsigned long long>(applied_edge),
+                      shutdown ? "temperature sample over OT_CFG.LIMIT" : "CTRL.RAIL_EN cleared",
                       static_cast<unsigned long long>(stop_edge),
                       drained.fell ? format("fell at %.3f us", ps_to_us(drained.fall_ps)).c_str() : "still high"));
 
@@ -831,17 +864,30 @@ int scenario_drain_stop(Session& session) {
   const uint32_t rail_state = read_field(session, "STATUS", "RAIL_STATE");
   // ACTIVE resets to 0 with every phase in IN, so it is not judged while the rail is off
   std::vector<std::string> off_misses;
-  if (rail_state != 0) off_misses.push_back(format("STATUS.RAIL_STATE %u, expected 0 (OFF)", rail_state));
+  const uint32_t stopped_state = shutdown ? 4 : 0;
+  if (rail_state != stopped_state) {
+    off_misses.push_back(format("STATUS.RAIL_STATE %u, expected %u (%s)", rail_state, stopped_state,
+                                shutdown ? "FAULT_OFF" : "OFF"));
+  }
   if (calibrating != 0) off_misses.push_back(format("PHASE_STATE.CALIBRATING 0x%02x in OFF", calibrating));
   report.check("taken out in OFF", off_misses.empty(),
                format("PHASE_STATE %08x 20 us after the stop, ACTIVE 0x%02x", state, active), off_misses);
 
   // Restart with the bit still clear
   const uint64_t restart_ps = bench.now_ps();
+  const uint64_t first_enable_ps = session.rail_enable_ps();
   const uint64_t restart_edge = bench.edge();
-  session.enable_rail();
+  if (shutdown) {
+    session.modify("OT_CFG", {{"LIMIT", ot_limit}});
+    session.write("CTRL", rail_en->insert(0, 1) | commit->insert(0, 1));
+  } else {
+    session.enable_rail();
+  }
+  // Allow the restart as long as the first start took, and at least 300 us
   const uint64_t pgood_before = bench.rail().pgood_rise_ps();
-  const bool back = run_until_true(session, restart_ps + kPgoodBudgetPs, [&] {
+  const uint64_t first_start_ps = pgood_before > first_enable_ps ? pgood_before - first_enable_ps : 0;
+  const uint64_t restart_budget_ps = std::max(kPgoodBudgetPs, first_start_ps);
+  const bool back = run_until_true(session, restart_ps + restart_budget_ps, [&] {
     return bench.outputs().pgood;
   });
   const uint64_t pgood_again = bench.now_ps();
@@ -849,7 +895,9 @@ int scenario_drain_stop(Session& session) {
   session.read("PHASE_STATE", state);
   const uint32_t active_restart = session.field_of("PHASE_STATE", "ACTIVE", state);
   std::vector<std::string> restart_misses;
-  if (!back) restart_misses.push_back("power good did not rise within 300 us of the restart");
+  if (!back) {
+    restart_misses.push_back(format("power good did not rise within %.1f us of the restart", ps_to_us(restart_budget_ps)));
+  }
   if (active_restart != without) {
     restart_misses.push_back(format("PHASE_STATE.ACTIVE 0x%02x in regulation, expected 0x%02x", active_restart, without));
   }
@@ -896,7 +944,7 @@ int scenario_drain_stop(Session& session) {
 
   // The write ends at edge W, the rail is OFF from edge W+1, ps_en_o
   // registers low at W+2 and the sample before edge W+3 shows it
-  constexpr uint64_t kStopEdges = 3;
+  const uint64_t kStopEdges = shutdown ? kShutdownEdges : 3;
   for (const auto& record : bench.pulses().pulses()) {
     if (record.phase == phase && record.start_edge > start_edge && record.start_edge < return_edge) ++starts_in_drain;
   }
@@ -921,8 +969,17 @@ int scenario_drain_stop(Session& session) {
                misses);
 
   session.print_log();
+  // A shutdown logs over-temperature (13) once, with source rail and action shutdown
   std::vector<std::string> log_misses = session.cause_log_misses();
-  for (const auto& entry : session.log()) log_misses.push_back("cause logged: " + describe(entry));
+  size_t expected_entries = 0;
+  for (const auto& entry : session.log()) {
+    if (shutdown && expected_entries == 0 && entry.source == 2 && entry.cause == 13 && entry.action == 5) {
+      ++expected_entries;
+      continue;
+    }
+    log_misses.push_back("cause logged: " + describe(entry));
+  }
+  if (shutdown && expected_entries == 0) log_misses.push_back("no over-temperature shutdown logged");
   report.check("cause log", log_misses.empty(), format("%zu entries", session.log().size()), log_misses);
   if (back) on_time_check(session, "on-time after the restart", pgood_again, bench.now_ps(), 0);
   session.common_checks(bench.rail().pgood_rise_ps());
