@@ -189,8 +189,9 @@ because the feature or the test is not built yet.
    * - Request held by MIN_OFF and served past a phase over its current limit
      - ``top_pending_passes_held_phase``
      - written
-   * - Rail stopped while a taken-out phase drains its pulse, and a restart
-     - ``top_takeout_drain_rail_off``
+   * - Rail stopped while a taken-out phase drains its pulse, by CTRL.RAIL_EN
+       or by an over-temperature shutdown, and a restart
+     - ``top_takeout_drain_rail_off``, ``top_takeout_drain_shutdown``
      - written
 
 Measured cover points
