@@ -206,6 +206,29 @@ because the feature or the test is not built yet.
        aborts and deltas out of rotation
      - ``tb_cal_*`` (``dv/tb/cal/tests.txt``)
      - written
+   * - Phase line whose trim range ends short of the target or past it, with
+       SAR on a rail, three retries, the give-up, a coarse-only phase and a
+       regulated rail
+     - ``top_cal_sar_rail_slow``, ``top_cal_sar_rail_fast``
+     - written
+   * - Replica stopped, ending on a rail or failing its bracket while it
+       tracks, each with its retries, the tracking freeze and no phase delta
+       afterwards
+     - ``top_replica_ring_stop``, ``top_replica_sar_rail``,
+       ``top_replica_bracket_fail``
+     - written, the bracket failure comes at startup because the
+       non-monotonic trim acts from time zero
+   * - Replica drift past DRIFT_BOUND, no delta from the bad window, and a
+       passing retry
+     - ``top_replica_drift``
+     - written, fails (a known issue)
+   * - Request held by MIN_OFF and served past a phase over its current limit
+     - ``top_pending_passes_held_phase``
+     - written
+   * - Rail stopped while a taken-out phase drains its pulse, by CTRL.RAIL_EN
+       or by an over-temperature shutdown, and a restart
+     - ``top_takeout_drain_rail_off``, ``top_takeout_drain_shutdown``
+     - written
 
 Measured cover points
 ~~~~~~~~~~~~~~~~~~~~~
@@ -262,13 +285,15 @@ made, so the table lists no figure for it.
        ``phase_line_sar_rail``
      - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``,
        ``top_ring_stop_mid_sar``, ``top_shed_retry_addback`` (a known issue,
-       for the glitch); ``phase_line_sar_rail`` is waived
+       for the glitch), ``top_cal_sar_rail_slow`` and
+       ``top_cal_sar_rail_fast`` (``phase_line_sar_rail``)
    * - Line causes on the replica
      - ``replica_meas_glitch``, ``replica_ring_runaway``,
        ``replica_ring_stopped``, ``replica_sar_rail``,
        ``replica_bracket_fail``, ``replica_drift``
-     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``; the last
-       four are waived
+     - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``,
+       ``top_replica_ring_stop``, ``top_replica_sar_rail``,
+       ``top_replica_bracket_fail``, ``top_replica_drift`` (a known issue)
    * - Rail causes
      - ``rail_oc_total``, ``rail_overtemp``, ``rail_oc_phase``,
        ``rail_overvoltage``, ``rail_undervoltage``
@@ -304,7 +329,8 @@ made, so the table lists no figure for it.
    * - Request passed over a phase that is not pickable, and a pending
        request passed over one
      - ``request_passes_phase``, ``pending_passes_phase``
-     - ``top_oc_phase_held``; ``pending_passes_phase`` is waived
+     - ``top_oc_phase_held``, ``top_pending_passes_held_phase``
+       (``pending_passes_phase``)
    * - Phase shed and added back
      - ``phase_shed``, ``phase_added``
      - ``top_step_shed``
@@ -317,7 +343,8 @@ made, so the table lists no figure for it.
        ``takeout_recal_to_out``, ``takeout_out_to_in``,
        ``takeout_in_to_out``, ``takeout_drain_to_out``,
        ``takeout_recal_to_in``
-     - ``top_phase_en_pulse_300k``; the last three are waived
+     - ``top_phase_en_pulse_300k``, ``top_takeout_drain_rail_off``
+       (``takeout_drain_to_out``)
    * - Each protection with each response
      - ``ov_``, ``uv_``, ``oc_phase_``, ``oc_total_`` and ``overtemp_``, each
        with ``latch``, ``shutdown``, ``hiccup`` and ``log_only``

@@ -17,6 +17,7 @@ int run_selftest(const SimOptions& options);
 int run_corner(const SimOptions& options);
 int run_boost(const SimOptions& options);
 int run_protect(const SimOptions& options);
+int run_calfault(const SimOptions& options);
 
 class Session;
 

@@ -48,6 +48,7 @@ int main(int argc, char** argv) {
     if (options.command == "corner") return mrt::sim::run_corner(options);
     if (options.command == "boost") return mrt::sim::run_boost(options);
     if (options.command == "protect") return mrt::sim::run_protect(options);
+    if (options.command == "calfault") return mrt::sim::run_calfault(options);
     if (options.command == "help") {
       std::cout << mrt::sim::usage_text();
       return 0;
