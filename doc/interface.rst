@@ -1085,8 +1085,9 @@ detection:
        further than BRACKET_LIMIT from the target
    * - 6
      - replica drift
-     - the replica's code is more than DRIFT_BOUND from its calibrated code,
-       or at 0 or 63
+     - the next tracking step would take the replica's code more than
+       DRIFT_BOUND from its calibrated code, or to 0 or 63 (that step is not
+       taken, so the tracked code and the phases' deltas stay within the bound)
 
 A failed attempt is answered by the fault manager with retry or give-up
 within 8 cycles. After three retries (four failed attempts in a row) the line

@@ -218,10 +218,10 @@ because the feature or the test is not built yet.
        ``top_replica_bracket_fail``
      - written, the bracket failure comes at startup because the
        non-monotonic trim acts from time zero
-   * - Replica drift past DRIFT_BOUND, no delta from the bad window, and a
-       passing retry
+   * - Replica drift raised before a step past DRIFT_BOUND, no delta from
+       the bad window, and a passing retry
      - ``top_replica_drift``
-     - written, fails (a known issue)
+     - written
    * - Request held by MIN_OFF and served past a phase over its current limit
      - ``top_pending_passes_held_phase``
      - written
@@ -293,7 +293,7 @@ made, so the table lists no figure for it.
        ``replica_bracket_fail``, ``replica_drift``
      - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``,
        ``top_replica_ring_stop``, ``top_replica_sar_rail``,
-       ``top_replica_bracket_fail``, ``top_replica_drift`` (a known issue)
+       ``top_replica_bracket_fail``, ``top_replica_drift``
    * - Rail causes
      - ``rail_oc_total``, ``rail_overtemp``, ``rail_oc_phase``,
        ``rail_overvoltage``, ``rail_undervoltage``

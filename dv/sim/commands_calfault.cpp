@@ -558,7 +558,7 @@ int scenario_replica(Session& session) {
     }
     report.check("replica drift and retry", misses.empty(), format("%zu drift entries", entries.size()), misses);
 
-    // The tracked code at each drift is past the bound from its calibrated code
+    // The tracked code at each drift is one step short of passing the bound
     std::vector<std::string> code_misses;
     uint64_t calibrated_at = first_pass;
     for (const auto& entry : entries) {
@@ -571,14 +571,18 @@ int scenario_replica(Session& session) {
       const int distance = std::abs(tracked - calibrated);
       report.out() << format("drift at %.3f us: tracked code %d, calibrated code %d, bound %d\n", ps_to_us(entry.seen_ps),
                              tracked, calibrated, cal.drift_bound);
-      if (distance <= cal.drift_bound && tracked != 0 && tracked != kLastCode) {
-        code_misses.push_back(format("drift raised with the tracked code %d within DRIFT_BOUND %d of the calibrated code %d",
-                                     tracked, cal.drift_bound, calibrated));
+      // Take the next step as away from the calibrated code, as on a steady ramp
+      const int next = tracked + (tracked >= calibrated ? 1 : -1);
+      const bool next_past = std::abs(next - calibrated) > cal.drift_bound || next <= 0 || next >= kLastCode;
+      if (distance > cal.drift_bound || !next_past) {
+        code_misses.push_back(format("drift raised with the tracked code %d, calibrated code %d and DRIFT_BOUND %d: "
+                                     "expected the code within the bound and its next step past it or on a rail",
+                                     tracked, calibrated, cal.drift_bound));
       }
       calibrated_at = session.first_bit_set(session.cal_results(), field_lsb("CAL_RESULT", "PASSED") + kReplicaLine,
                                             entry.seen_ps);
     }
-    report.check("drift past the bound", code_misses.empty(), format("%zu drift entries", entries.size()), code_misses);
+    report.check("drift at the bound", code_misses.empty(), format("%zu drift entries", entries.size()), code_misses);
   }
 
   // No phase trim moves on a bad window: from the first failure to the end,

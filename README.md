@@ -180,12 +180,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   tests lower ON for that reason, and boost never made the undershoot
   smaller, because the lowest point comes before the first error sample
   that sets it reaches the sequencer.
-- `top_replica_drift` fails. The replica logs a drift when its next step
-  would take it past DRIFT_BOUND, so its tracked code, which CAL_TABLE shows,
-  is still exactly DRIFT_BOUND from the calibrated code. The Causes table of
-  the specification raises the drift only once the code is more than
-  DRIFT_BOUND away. The retry passes, and no phase trim moves on the drift
-  window.
 - PHASE_STATE.ACTIVE reads 0 while the rail is off, although the phases that
   are still wanted stay in IN. The specification defines ACTIVE as IN or
   DRAIN but gives it a reset value of 0 with every phase in IN, so
