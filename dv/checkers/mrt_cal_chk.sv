@@ -38,9 +38,10 @@ module mrt_cal_chk
   logic       [NumPhases-1:0] chk_rotation;
   logic       [NumPhases-1:0] chk_placed_q;
   logic                       chk_calibrate;
-  logic                       chk_halted;
-  logic                       chk_halted_q;
+  logic                       chk_off_q;
+  logic                       chk_latched_q;
   logic                       chk_halt_entry;
+  logic                       chk_fault_state;
   logic       [ NumLines-1:0] chk_held_q;
   logic       [ NumLines-1:0] chk_seen_q;
   logic       [ NumLines-1:0] chk_due;
@@ -174,22 +175,25 @@ module mrt_cal_chk
 
   // Follow each retry from its answer to its launch
   // Outside CALIBRATE the attempt starts at the second window start after the
-  // answer, and the rail entering OFF or a fault state drops it.
+  // answer, FAULT_OFF and HICCUP_WAIT included, and the rail entering OFF or
+  // LATCHED drops it.
   assign chk_calibrate = (fault_ctrl_i.rail_state == RAIL_CALIBRATE);
-  assign chk_halted = (fault_ctrl_i.rail_state == RAIL_OFF) ||
-      (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) ||
-      (fault_ctrl_i.rail_state == RAIL_HICCUP_WAIT) || (fault_ctrl_i.rail_state == RAIL_LATCHED);
-  assign chk_halt_entry = chk_halted && !chk_halted_q;
+  assign chk_halt_entry = ((fault_ctrl_i.rail_state == RAIL_OFF) && !chk_off_q) ||
+      ((fault_ctrl_i.rail_state == RAIL_LATCHED) && !chk_latched_q);
+  assign chk_fault_state = (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) ||
+      (fault_ctrl_i.rail_state == RAIL_HICCUP_WAIT);
   assign chk_due = chk_held_q & {NumLines{!chk_halt_entry}} &
       ({NumLines{chk_calibrate}} | ({NumLines{window_start}} & chk_seen_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_halted_q <= 1'b1;
-      chk_held_q   <= '0;
-      chk_seen_q   <= '0;
+      chk_off_q     <= 1'b1;
+      chk_latched_q <= 1'b0;
+      chk_held_q    <= '0;
+      chk_seen_q    <= '0;
     end else begin
-      chk_halted_q <= chk_halted;
+      chk_off_q     <= (fault_ctrl_i.rail_state == RAIL_OFF);
+      chk_latched_q <= (fault_ctrl_i.rail_state == RAIL_LATCHED);
       for (int line = 0; line < NumLines; line++) begin
         if (chk_halt_entry || chk_due[line]) begin
           chk_held_q[line] <= 1'b0;
@@ -225,6 +229,12 @@ module mrt_cal_chk
         (chk_halt_entry && (chk_held_q[line] || fault_cal_i.retry[line])) |->
         cal_fault_o.aborted[line])
     else $error("line %0d: held retry not dropped when the rail stopped", line);
+
+    retry_kept_in_fault_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (chk_fault_state && (chk_held_q[line] || fault_cal_i.retry[line])) |->
+        !cal_fault_o.aborted[line])
+    else $error("line %0d: held retry dropped in FAULT_OFF or HICCUP_WAIT", line);
 
     retry_cover_held :
     cover property (@(posedge clk_i) disable iff (!rst_ni) chk_due[line] && !chk_calibrate);

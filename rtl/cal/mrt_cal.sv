@@ -98,8 +98,9 @@ module mrt_cal
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
   logic       [ NumBuilt-1:0]             ctrl_answer_wait_q;
-  logic                                   ctrl_rail_halted;
-  logic                                   ctrl_rail_halted_q;
+  logic                                   ctrl_rail_latched;
+  logic                                   ctrl_rail_off_q;
+  logic                                   ctrl_rail_latched_q;
   logic                                   ctrl_rail_halt_entry;
   logic       [NumPhases-1:0]             ctrl_line_taken;
 
@@ -362,21 +363,25 @@ module mrt_cal
   assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0] |
       hold_q[NumPhases-1:0];
 
-  // Find the rail entering OFF or a fault state
-  assign ctrl_rail_halted = (fault_ctrl_i.rail_state == RAIL_OFF) ||
-      (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) ||
-      (fault_ctrl_i.rail_state == RAIL_HICCUP_WAIT) || (fault_ctrl_i.rail_state == RAIL_LATCHED);
+  // Find the rail entering OFF or LATCHED
+  // FAULT_OFF and HICCUP_WAIT keep a held retry. Both restart the rail by
+  // themselves and their stages are disabled, so trial codes can go out at
+  // any time and a degraded phase keeps recovering through them.
+  assign ctrl_rail_latched = (fault_ctrl_i.rail_state == RAIL_LATCHED);
 
   // The rail leaves reset in OFF, which is no entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_rail_halted_q <= 1'b1;
+      ctrl_rail_off_q     <= 1'b1;
+      ctrl_rail_latched_q <= 1'b0;
     end else begin
-      ctrl_rail_halted_q <= ctrl_rail_halted;
+      ctrl_rail_off_q     <= ctrl_rail_off;
+      ctrl_rail_latched_q <= ctrl_rail_latched;
     end
   end
 
-  assign ctrl_rail_halt_entry = ctrl_rail_halted && !ctrl_rail_halted_q;
+  assign ctrl_rail_halt_entry = (ctrl_rail_off && !ctrl_rail_off_q) ||
+      (ctrl_rail_latched && !ctrl_rail_latched_q);
 
   // Hold each background retry to the second window start after its answer
   // A stopped ring fails its retries in a few microseconds, so immediate
