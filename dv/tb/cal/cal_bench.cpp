@@ -187,6 +187,9 @@ void CalBench::apply_inputs() {
   top.retry_i = in.retry & kLineMask;
   top.give_up_i = in.give_up & kLineMask;
   top.track_freeze_i = in.track_freeze;
+
+  // Keep what the next edge samples, since a case may change in before that edge
+  applied_ = in;
 }
 
 void CalBench::read_outputs() {
@@ -245,7 +248,7 @@ void CalBench::advance_to(uint64_t time_ps) {
 
 void CalBench::posedge() {
   prev_out_ = out_;
-  sampled_ = in;
+  sampled_ = applied_;
   advance_to((cycle_ + 1) * kPeriodPs);
   top_->clk_i = 1;
   context_->time(now_ps_);
@@ -391,8 +394,7 @@ void CalBench::plan_cycle() {
 
   // Restart the retry count of a line whose held retry the rail stop drops
   const int rail = in.rail_state;
-  const bool rail_stop = rail != answered_rail_ && (rail == kRailOff || rail == kRailFaultOff ||
-                                                    rail == kRailHiccupWait || rail == kRailLatched);
+  const bool rail_stop = rail != answered_rail_ && (rail == kRailOff || rail == kRailLatched);
   answered_rail_ = rail;
   for (int line = 0; line < kLines; ++line) {
     if (rail_stop && retry_waiting_[line]) fails_in_row_[line] = 0;

@@ -250,6 +250,7 @@ class CalBench {
   Outputs out_;
   Outputs prev_out_;
   Inputs sampled_;
+  Inputs applied_;
   uint32_t ring_levels_ = 0;
   bool pulses_stopped_ = false;
 

@@ -142,6 +142,63 @@ int natural_code(CalBench& bench, int line) {
   return best;
 }
 
+// Stop a line, fall its phase back and wait for the retry of the failed recovery attempt to be held
+void hold_first_retry(Context& ctx, int phase, uint64_t stop_cycles) {
+  CalBench& bench = ctx.bench;
+  RingFaults& faults = bench.ring(phase).faults;
+  faults.stuck = true;
+  faults.stuck_at_ps = bench.now_ps();
+  faults.stuck_until_ps = stop_cycles == kNeverPs ? kNeverPs : bench.now_ps() + stop_cycles * kPeriodPs;
+  bench.fallback(phase);
+  progress(ctx, format("line %lld stopped, fallback of phase %lld with a recovery start", phase, phase));
+  wait_for(ctx, [&] { return ctx.model.retry_held(phase); }, 4000, format("held retry of line %lld", phase));
+  ctx.expect.score(!(bench.out().busy >> phase & 1u), format("line %lld busy while its retry is held", phase));
+}
+
+// Fail an attempt on a stopped line and move the rail in the cycle that its retry is answered
+void retry_meets_rail(Context& ctx, int phase, int rail) {
+  CalBench& bench = ctx.bench;
+  bench.answer_min_cycles = 2;
+  bench.answer_max_cycles = 2;
+  RingFaults& faults = bench.ring(phase).faults;
+  faults.stuck = true;
+  faults.stuck_at_ps = bench.now_ps();
+  faults.stuck_until_ps = kNeverPs;
+  bench.fallback(phase);
+  wait_for(ctx, [&] { return bench.out().result_valid >> phase & 1u; }, 4000,
+           format("failed recovery attempt of line %lld", phase));
+  bench.rail(rail);
+  bench.step();
+  ctx.expect.score((bench.in.retry >> phase & 1u) && bench.in.rail_state == rail,
+                   format("retry of line %lld and the rail move not in one cycle", phase));
+  progress(ctx, format("retry of line %lld answered as the rail entered state %lld", phase, rail));
+  bench.answer_min_cycles = 1;
+  bench.answer_max_cycles = 8;
+}
+
+// Attempts of a line that ended with a result, not an abort
+size_t finished(Context& ctx, int line) {
+  size_t count = 0;
+  for (const Result& result : ctx.model.results_of(line)) count += result.aborted ? 0 : 1;
+  return count;
+}
+
+// Move the rail with a retry held: nothing starts, the count starts again and GAVE_UP stays clear
+void expect_drop(Context& ctx, int phase, int rail, const std::string& what) {
+  CalBench& bench = ctx.bench;
+  const size_t before = finished(ctx, phase);
+  bench.rail(rail);
+  progress(ctx, "rail to " + what + " with the retry held");
+  bool started = false;
+  bench.run_until([&] { return started = started || (bench.out().busy >> phase & 1u); }, 3 * kFrameCycles);
+  ctx.expect.score(!started && finished(ctx, phase) == before && !ctx.model.retry_held(phase),
+                   "held retry started or still held after the rail entered " + what);
+  ctx.expect.score(!(bench.out().busy >> phase & 1u) && !bench.out().table[phase].gave_up,
+                   format("line %lld after the drop: busy %lld gave_up %lld", phase, bench.out().busy >> phase & 1u,
+                          bench.out().table[phase].gave_up));
+  ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase in fine mode after the drop");
+}
+
 // Glitch edges in the middle of one window of a line
 void glitch_window(Context& ctx, int line, int64_t index, int edges) {
   const int64_t middle = ctx.model.window_start(index) + kWindowCycles / 2;
@@ -610,44 +667,123 @@ std::vector<Case> build_cases() {
                     ctx.expect.score(!(bench.out().busy >> phase & 1u), "phase 1 still calibrating after giving up");
                   }});
 
-  // A held retry dropped by a rail stop, and the retry count after it
-  list.push_back({"held_retry_drop", 800000, 0.35, [](Context& ctx) {
+  // A held retry kept through HICCUP_WAIT: the line runs again and the phase recovers
+  list.push_back({"held_retry_hiccup", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int phase = 1;
-                    power_on(ctx);
+                    reach_regulation(ctx);
+                    bench.run_cycles(4000);
+                    hold_first_retry(ctx, phase, 2 * kFrameCycles + 2200);
+                    bench.rail(kRailHiccupWait);
+                    progress(ctx, "rail to HICCUP_WAIT with the retry of line 1 held");
+                    bench.run_cycles(400);
+                    ctx.expect.score(ctx.model.retry_held(phase) && !(bench.out().aborted >> phase & 1u),
+                                     "held retry of line 1 not kept at the hiccup");
+                    bench.cal_ctrl(1u << phase);
+                    progress(ctx, "CAL_CTRL start on line 1 in HICCUP_WAIT while its retry is held");
+                    bench.run_cycles(400);
+                    ctx.expect.score(!(bench.out().busy >> phase & 1u) && ctx.model.retry_held(phase),
+                                     "CAL_CTRL start took effect on line 1 while its retry was held");
+
+                    // First retry in HICCUP_WAIT fails, and the second runs across the restart
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 2 * kFrameCycles + 16,
+                             "held retry of line 1 in HICCUP_WAIT");
+                    ctx.expect.score(bench.in.rail_state == kRailHiccupWait, "first retry did not start in HICCUP_WAIT");
+                    wait_for(ctx, [&] { return ctx.model.retry_held(phase); }, kFrameCycles,
+                             "second held retry of line 1");
+                    progress(ctx, "first retry failed in HICCUP_WAIT, the second held");
+                    wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 2 * kFrameCycles + 16,
+                             "second retry of line 1");
+                    bench.run_cycles(kFrameCycles);
+                    regulate(ctx);
+                    progress(ctx, "rail restarted with the second retry of line 1 running");
+                    wait_for(ctx, [&] { return !(bench.out().busy >> phase & 1u); }, 200 * kCyclesPerUs,
+                             "end of the second retry");
+                    bench.run_cycles(400);
+                    expect_pass(ctx, 1u << phase, "line 1 after the hiccup");
+                    ctx.expect.score(bench.out().table[phase].retries == 2,
+                                     format("retry count %lld after the hiccup, expected 2 carried through it",
+                                            bench.out().table[phase].retries));
+                    bench.run_cycles(4000);
+                    ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 1 not in fine mode after its pass");
+                  }});
+
+  // A held retry kept through FAULT_OFF on a line stopped for good, and one answered at the entry
+  list.push_back({"held_retry_fault_off", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 1;
+                    reach_regulation(ctx);
+                    bench.run_cycles(4000);
+                    const uint64_t from = bench.cycle();
+                    hold_first_retry(ctx, phase, kNeverPs);
+                    bench.rail(kRailFaultOff);
+                    progress(ctx, "rail to FAULT_OFF with the retry of line 1 held");
+                    expect_give_up(ctx, phase, kCauseStopped, from, kHeldGiveUpBudget);
+                    ctx.expect.score(bench.in.rail_state == kRailFaultOff, "rail left FAULT_OFF before the give-up");
+                    ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 1 in fine mode after giving up");
+
+                    // A retry answered in the cycle that the rail enters FAULT_OFF is held too
+                    regulate(ctx);
+                    bench.run_cycles(4000);
+                    const int other = 3;
+                    retry_meets_rail(ctx, other, kRailFaultOff);
+                    bench.run_cycles(2);
+                    ctx.expect.score(ctx.model.retry_held(other) && !bench.out().table[other].gave_up,
+                                     "retry answered at the FAULT_OFF entry not held");
+                    wait_for(ctx, [&] { return bench.out().busy >> other & 1u; }, 2 * kFrameCycles + 16,
+                             "held retry of line 3 in FAULT_OFF");
+                    wait_for(ctx, [&] { return ctx.model.retry_held(other); }, kFrameCycles,
+                             "second held retry of line 3 in FAULT_OFF");
+                    ctx.expect.score(bench.out().table[other].retries == 1,
+                                     format("line 3 retry count %lld, expected 1", bench.out().table[other].retries));
+                  }});
+
+  // A held retry dropped when the rail enters OFF, from HICCUP_WAIT and at the answer
+  list.push_back({"held_retry_drop_off", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 1;
+                    reach_regulation(ctx);
+                    bench.run_cycles(4000);
+                    hold_first_retry(ctx, phase, kNeverPs);
+                    bench.rail(kRailHiccupWait);
+                    progress(ctx, "rail to HICCUP_WAIT with the retry of line 1 held");
+                    bench.run_cycles(200);
+                    ctx.expect.score(ctx.model.retry_held(phase), "held retry of line 1 not kept at the hiccup");
+                    expect_drop(ctx, phase, kRailOff, "OFF from HICCUP_WAIT");
+
+                    // A retry answered in the cycle that the rail enters OFF is dropped too
                     start_rail(ctx);
                     regulate(ctx);
                     bench.run_cycles(4000);
-                    bench.ring(phase).faults.stuck = true;
-                    bench.ring(phase).faults.stuck_at_ps = bench.now_ps();
-                    bench.fallback(phase);
-                    progress(ctx, "line 1 stopped, fallback of phase 1 with a recovery start");
-                    wait_for(ctx, [&] { return ctx.model.retry_held(phase); }, 4000, "held retry of line 1");
+                    const int other = 3;
+                    const size_t before = finished(ctx, other);
+                    retry_meets_rail(ctx, other, kRailOff);
+                    bench.run_cycles(2);
+                    ctx.expect.score(!ctx.model.retry_held(other), "retry answered at the OFF entry not dropped");
+                    bench.run_until([&] { return (bench.out().busy >> other & 1u) != 0; }, 3 * kFrameCycles);
+                    ctx.expect.score(!(bench.out().busy >> other & 1u) && finished(ctx, other) == before + 1 &&
+                                         !bench.out().table[other].gave_up,
+                                     "retry answered at the OFF entry started, or the line gave up");
+                  }});
+
+  // A held retry dropped by a latch, and the retry count after it
+  list.push_back({"held_retry_drop", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 1;
+                    reach_regulation(ctx);
+                    bench.run_cycles(4000);
+                    hold_first_retry(ctx, phase, kNeverPs);
                     bench.run_cycles(1000);
-                    ctx.expect.score(!(bench.out().busy >> phase & 1u), "phase 1 busy while its retry is held");
                     bench.cal_ctrl(1u << phase);
                     progress(ctx, "CAL_CTRL start on line 1 while its retry is held");
                     bench.run_cycles(400);
                     ctx.expect.score(!(bench.out().busy >> phase & 1u) && ctx.model.retry_held(phase),
                                      "CAL_CTRL start took effect on line 1 while its retry was held");
-
-                    // Stop the rail while the retry waits for its window
-                    const size_t before = ctx.model.results_of(phase).size();
-                    bench.rail(kRailFaultOff);
-                    progress(ctx, "rail to FAULT_OFF with the retry of line 1 held");
-                    bool started = false;
-                    bench.run_until([&] { return started = started || (bench.out().busy >> phase & 1u); },
-                                    3 * kFrameCycles);
-                    ctx.expect.score(!started && ctx.model.results_of(phase).size() == before,
-                                     "held retry of line 1 started after the rail stop");
-                    ctx.expect.score(!(bench.out().busy >> phase & 1u) && !bench.out().table[phase].gave_up,
-                                     format("line 1 after the drop: busy %lld gave_up %lld",
-                                            bench.out().busy >> phase & 1u, bench.out().table[phase].gave_up));
-                    ctx.expect.score(!(bench.in.fine_mode >> phase & 1u), "phase 1 in fine mode after the drop");
+                    expect_drop(ctx, phase, kRailLatched, "LATCHED");
 
                     // Start the line again, which must take four failures to give up
                     bench.cal_ctrl(1u << phase);
-                    progress(ctx, "CAL_CTRL start on line 1 with the rail in FAULT_OFF");
+                    progress(ctx, "CAL_CTRL start on line 1 with the rail in LATCHED");
                     expect_give_up(ctx, phase, kCauseStopped, bench.cycle(), kHeldGiveUpBudget);
                   }});
 

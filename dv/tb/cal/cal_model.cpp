@@ -36,9 +36,8 @@ constexpr double kSpanMargin = 0.02;
 // A held retry's attempt may show BUSY a few cycles off the window start
 constexpr int64_t kHeldSlack = 3;
 
-bool rail_stopped(int state) {
-  return state == kRailOff || state == kRailFaultOff || state == kRailHiccupWait || state == kRailLatched;
-}
+// Only OFF and LATCHED drop a held retry, which FAULT_OFF and HICCUP_WAIT keep
+bool rail_stopped(int state) { return state == kRailOff || state == kRailLatched; }
 
 // One legal end of an attempt
 struct Outcome {
