@@ -4,12 +4,14 @@
 #include <cmath>
 #include <cstdlib>
 #include <iostream>
+#include <limits>
 #include <map>
 #include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "commands.h"
+#include "rail_stops.h"
 #include "session.h"
 
 namespace mrt::sim {
@@ -48,6 +50,9 @@ constexpr uint64_t kStampSlackPs = 2 * kPsPerUs;
 
 // A phase that returns waits for a ready line, about ten cycles, or returns at once
 constexpr uint64_t kReturnSettlePs = 20 * kPsPerUs;
+
+// Power good is sampled every 8 edges, so a stage enable may fall up to 8 edges before it
+constexpr uint64_t kStopLeadPs = 16 * kClockPeriodPs;
 
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
 
@@ -229,6 +234,10 @@ class RecoveryRun {
 
   // Pulses of a stopped line that are not scored for on-time
   std::array<std::pair<uint64_t, uint64_t>, kNumPhases> unscored_{};
+
+  // Hiccups and shutdowns after the first event, which cut pulses and let the rail fall
+  std::vector<RailStop> stops_;
+  OnTimeStats score_outside_stops(int phase, uint64_t from_ps, uint64_t to_ps);
 
   double widest_gap(int phase, uint64_t from_ps, uint64_t to_ps) const;
   uint64_t software_start(int phase, uint64_t after_ps) const;
@@ -414,14 +423,22 @@ void RecoveryRun::check_rail(uint64_t end_ps) {
     return;
   }
   const uint64_t from = first_event_ps_ - kWindowLeadPs;
-  const double deviation = bench().rail().max_deviation(from, end_ps);
-  const double low = bench().rail().min_vout(from, end_ps);
-  const double high = bench().rail().max_vout(from, end_ps);
+
+  // Score the rail outside each stop, from power good to the next fall
+  double deviation = 0.0;
+  double low = std::numeric_limits<double>::infinity();
+  double high = -std::numeric_limits<double>::infinity();
+  for (const auto& span : outside_rail_stops(stops_, from, end_ps, 0, 0)) {
+    deviation = std::max(deviation, bench().rail().max_deviation(span.first, span.second));
+    low = std::min(low, bench().rail().min_vout(span.first, span.second));
+    high = std::max(high, bench().rail().max_vout(span.first, span.second));
+  }
   session_.report().check("rail through the events", deviation <= kRailLimitV,
                           format("max |Vout - Vref| %.2f mV (Vout %.4f..%.4f V) from %.1f us to %.1f us at %.0f A, "
                                  "limit 20 mV",
                                  deviation * 1e3, low, high, ps_to_us(from), ps_to_us(end_ps),
-                                 session_.options().load.to));
+                                 session_.options().load.to) +
+                              describe_rail_stops(stops_));
 }
 
 // No stage enable falls before the pulse-done of its phase's last pulse
@@ -432,6 +449,9 @@ void RecoveryRun::check_stages(uint64_t end_ps) {
   for (int phase = 0; phase < kNumPhases; ++phase) {
     for (const auto& change : ports_.stage(phase)) {
       if (change.high || edge_ps(change.edge) < pgood || edge_ps(change.edge) > end_ps) continue;
+
+      // A rail stop disables every stage and cuts the pulses in flight by design
+      if (in_rail_stop(stops_, edge_ps(change.edge), kStopLeadPs, 0)) continue;
       ++falls;
       const PulseRecord* last = pulse_at(phase, change.edge);
       if (last == nullptr) continue;
@@ -1031,12 +1051,12 @@ void RecoveryRun::check_on_time(uint64_t end_ps) {
     OnTimeStats stats;
     const auto& gap = unscored_[phase];
     if (gap.second > gap.first && gap.first > pgood) {
-      const OnTimeStats before = session_.score_on_time(phase, pgood, gap.first);
+      const OnTimeStats before = score_outside_stops(phase, pgood, gap.first);
       worst = std::max({worst, std::fabs(before.min_error), std::fabs(before.max_error)});
       for (const auto& miss : before.misses) misses.push_back(miss);
-      stats = session_.score_on_time(phase, std::max(from, gap.second), end_ps);
+      stats = score_outside_stops(phase, std::max(from, gap.second), end_ps);
     } else {
-      stats = session_.score_on_time(phase, from, end_ps);
+      stats = score_outside_stops(phase, from, end_ps);
     }
     worst = std::max({worst, std::fabs(stats.min_error), std::fabs(stats.max_error)});
     for (const auto& miss : stats.misses) misses.push_back(miss);
@@ -1054,7 +1074,30 @@ void RecoveryRun::check_on_time(uint64_t end_ps) {
                           format("worst %.3f fine LSB against +/-1;%s", worst, detail.c_str()), misses);
 }
 
+// On-time outside the rail stops, without the pulses that a stop cut
+OnTimeStats RecoveryRun::score_outside_stops(int phase, uint64_t from_ps, uint64_t to_ps) {
+  OnTimeStats total;
+  total.min_error = 0.0;
+  total.max_error = 0.0;
+  bool first = true;
+  const uint64_t lead = static_cast<uint64_t>(session_.tsw_ps());
+  for (const auto& span : outside_rail_stops(stops_, from_ps, to_ps, lead, 0)) {
+    OnTimeStats part = session_.score_on_time(phase, span.first, span.second);
+    if (part.count > 0) {
+      total.min_error = first ? part.min_error : std::min(total.min_error, part.min_error);
+      total.max_error = first ? part.max_error : std::max(total.max_error, part.max_error);
+      first = false;
+    }
+    total.count += part.count;
+    total.coarse_pulses += part.coarse_pulses;
+    total.unsteady_pulses += part.unsteady_pulses;
+    for (auto& miss : part.misses) total.misses.push_back(std::move(miss));
+  }
+  return total;
+}
+
 void RecoveryRun::check(uint64_t end_ps) {
+  stops_ = find_rail_stops(bench().rail(), first_event_ps_, end_ps);
   session_.print_log();
   std::vector<std::string> log_misses = session_.cause_log_misses();
   session_.report().check("cause log", log_misses.empty(), format("%zu entries", session_.log().size()), log_misses);

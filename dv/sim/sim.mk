@@ -43,6 +43,7 @@ CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
   monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
   commands_recover.cpp)
 CORE_SOURCES += $(SIM_DIR)/commands_corner.cpp
+CORE_SOURCES += $(SIM_DIR)/rail_stops.cpp
 HEADERS := $(wildcard $(SIM_DIR)/*.h)
 MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp $(MODEL_CPP),$(SIM_DIR)/model_none.cpp)
 MODEL_HEADERS := $(if $(filter 1,$(MODEL)),$(wildcard $(ROOT)/dv/model/*.h))
