@@ -12,8 +12,9 @@ further cases (R11 to R15), which were fixed in the same way. Two rules were
 added after the first RTL (a bad-pulse fallback starts a background attempt,
 and PHASE_EN changes while the rail runs take the shed and add paths), and a
 review of them found R16 to R19. R20 was found when the first tests of the
-background recovery ran, and its fix changes when retries start. It has not
-had a review of its own. The table below
+background recovery ran, and its fix changes when retries start. R21 was
+found from a known issue of that fix, and changes which rail states drop a
+held retry. Neither has had a review of its own. The table below
 gives each failing case, its severity, the fix and the test or run that covers
 it. A case whose test is not written yet says so.
 
@@ -221,7 +222,27 @@ it. A case whose test is not written yet says so.
        stopped or runaway line at startup out of retries within 50 us. In
        every other rail state the retry is held to the second window start
        after the answer, so the three retries span at least three windows.
-       A held retry is dropped when the rail stops, hiccups or shuts down.
+       A held retry is dropped when the rail stops or latches, and since
+       R21 kept through a hiccup or a shutdown.
      - ``recov_transient_one_phase``, ``recov_transient_eight``,
-       ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``, and the
+       ``top_retry_drop_rail_off``, ``top_retry_hiccup_held``, and the
        spacing check of the ``recover`` command on every background retry
+   * - R21
+     - Line 5 stops for 30 us in regulation at 600 kHz. Phase 5 falls back
+       and its recovery attempt fails the health check, and the retry is held
+       for the window grid. A total overcurrent trips a hiccup within 10 us,
+       and entering HICCUP_WAIT drops the held retry with its count. The rail
+       restarts by itself, the line has run again for a long time, and no
+       attempt is ever started on it, so the phase switches coarse-only until
+       the rail is taken through OFF, CAL_CTRL is written or the phase is
+       taken out. An over-temperature shutdown does the same.
+     - medium
+     - FAULT_OFF and HICCUP_WAIT keep a held retry, and a retry answered at
+       their entry is held too. The stages are disabled there, so trial codes
+       can be written at any time, and the attempt starts at its second
+       window start as in regulation. Only OFF and LATCHED, from which the
+       rail restarts through CALIBRATE, drop the retry.
+     - ``recov_stop_hiccup``, ``tb_cal_held_retry_hiccup``,
+       ``tb_cal_held_retry_fault_off``, ``tb_cal_held_retry_drop``,
+       ``tb_cal_held_retry_drop_off``, ``top_retry_hiccup_held``, and the
+       retry assertions of the calibration checker in every simulation

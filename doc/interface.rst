@@ -1105,12 +1105,23 @@ When a retry starts depends on the rail state in the cycle of the answer:
   three retries of a line span at least three windows (about 31 µs). A held
   retry starts at once if the rail enters CALIBRATE first.
 
-CAL_STATUS.BUSY shows a line with a held retry as not busy. The rail entering
-OFF, FAULT_OFF, HICCUP_WAIT or LATCHED from another state drops a held retry,
-and also a retry answered in the cycle of that entry. No attempt starts, the
-line's retry count starts again from 0 and GAVE_UP stays clear, so a phase
-line stays in coarse-only mode until its next pass. An attempt that is
-already running when the rail stops is not dropped and finishes.
+CAL_STATUS.BUSY shows a line with a held retry as not busy. A held retry is
+kept when the rail enters FAULT_OFF or HICCUP_WAIT, and so is a retry
+answered in the cycle of that entry. Its attempt starts at its second window
+start, with the stages still disabled or after the rail has restarted. Both
+states return to SOFTSTART by themselves, so a degraded phase goes on
+recovering through a shutdown or a hiccup, with its retry count and spacing
+unchanged.
+
+The rail entering OFF or LATCHED from any other state drops a held retry,
+and also a retry answered in the cycle of that entry. The drop wins over a
+window start in the same cycle. No attempt starts, the line's retry count
+starts again from 0 and GAVE_UP stays clear, so a phase line stays in
+coarse-only mode until its next pass. From both states the rail can only
+run again through OFF and CALIBRATE, whose startup attempt calibrates every
+enabled line. An attempt that is already running when the rail enters any
+of these four states is not dropped and finishes, and a retry answered after
+the entry is held as above.
 
 Drift during an attempt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1166,8 +1177,8 @@ with its retry count.
        Recovery of a degraded phase).
    * - Retry
      - The fault manager's answer to a failed attempt, at once in CALIBRATE
-       and otherwise at the second window start after the answer (see
-       Causes).
+       and otherwise at the second window start after the answer, in
+       FAULT_OFF and HICCUP_WAIT too (see Causes).
 
 A phase is *in rotation* while it is active (see Phase sequencer). A line
 that gave up is calibrated again when its phase is next taken out.
@@ -1200,10 +1211,22 @@ runaway ring (cause 2), and the usual retries follow, each held to the
 second window start after its answer (see Causes). A line that runs again
 within three windows (about 31 µs) of its first failed attempt is therefore
 measured afresh by its last retry at least. A pass returns the phase to fine
-mode at a pulse-done, as given under Timing mode. After the third failed
-retry, or a retry dropped by the rail, the phase stays in coarse-only mode
-until the rail is restarted, you calibrate the line through CAL_CTRL, or the
-phase is taken out and recalibrated.
+mode at a pulse-done, as given under Timing mode.
+
+A hiccup or a shutdown does not stop the recovery. A retry held when the rail
+enters HICCUP_WAIT or FAULT_OFF starts on its window grid while the stages
+are disabled, or after the rail has restarted. A pass while the stages are
+disabled returns the phase to fine mode as soon as its line is ready, since
+it has no pulse in progress, and the phase switches in fine mode from the
+restart. An attempt that runs across the restart continues in the background
+while the phase switches in coarse-only mode.
+
+After the third failed retry the phase stays in coarse-only mode until the
+rail is restarted from OFF, you calibrate the line through CAL_CTRL, or the
+phase is taken out and recalibrated. A retry dropped because the rail entered
+OFF or LATCHED leaves the phase in coarse-only mode until its line next
+passes, which the startup calibration of the next start from OFF gives
+a line that runs.
 
 A line that stops for good while its phase runs in fine mode therefore
 leaves these entries in the cause log, in this order:
@@ -1503,8 +1526,11 @@ Requests that meet
      - The line's attempt, or its retry, continues with its retry count.
    * - A retry answer and a window start
      - The window start is not counted towards the held retry.
-   * - The rail entering OFF or a fault state, and a retry answer or a held
-       retry
+   * - The rail entering FAULT_OFF or HICCUP_WAIT, and a retry answer or a
+       held retry
+     - The retry is held and starts at its second window start.
+   * - The rail entering OFF or LATCHED, and a retry answer, a held retry or
+       its window start
      - The retry is dropped and the line's retry count starts again from 0.
    * - An add strobe and the result of the phase's attempt
      - The result stands and the attempt is not aborted.

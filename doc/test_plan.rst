@@ -104,9 +104,14 @@ because the feature or the test is not built yet.
    * - A shed, and a shed with a boost add, inside one pulse
      - ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse``
      - written, the second fails its rail window (a known issue)
-   * - Held background retry dropped when the rail stops or hiccups
-     - ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``,
-       ``tb_cal_held_retry_drop``
+   * - Held background retry dropped when the rail enters OFF or LATCHED
+     - ``top_retry_drop_rail_off``, ``tb_cal_held_retry_drop``,
+       ``tb_cal_held_retry_drop_off``
+     - written
+   * - Held background retry kept through a hiccup or a shutdown, and a
+       phase that recovers through a hiccup
+     - ``recov_stop_hiccup``, ``top_retry_hiccup_held``,
+       ``tb_cal_held_retry_hiccup``, ``tb_cal_held_retry_fault_off``
      - written
    * - Stopped or runaway ring at startup out of retries within 50 us
      - ``top_fault_runaway_startup``

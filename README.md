@@ -174,9 +174,15 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   three of the over-temperature responses, replica causes other than glitch
   and runaway, a SAR on a rail on a phase line, a pending trigger passed over
   an ineligible phase, and the take-out move from draining to out.
-- A held background retry is dropped when the rail stops, hiccups or shuts
-  down. After a hiccup or shutdown the phase switches coarse-only until it is
-  taken out and back, calibrated through CAL_CTRL or the rail is restarted.
+- A held background retry is dropped when the rail enters OFF or LATCHED.
+  The phase then stays coarse-only until its line next passes, which the
+  startup calibration of the next start from OFF gives it. A hiccup or a
+  shutdown keeps the retry. A line that gives up during a hiccup or a
+  shutdown stays coarse-only after the restart, as it does without one.
+- `recov_stop_hiccup` does not score the rail window, the stage-enable
+  falls or the on-time of pulses while power good is low, nor the on-time of
+  pulses that start less than one switching period before power good falls.
+  The rail is scored again from the moment power good returns.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
 - A background attempt on a phase that switches in coarse-only mode writes
