@@ -684,6 +684,13 @@ std::vector<Case> build_cases() {
                     bench.run_cycles(400);
                     ctx.expect.score(!(bench.out().busy >> phase & 1u) && ctx.model.retry_held(phase),
                                      "CAL_CTRL start took effect on line 1 while its retry was held");
+                    bench.shed(phase);
+                    bench.run_cycles(200);
+                    bench.add(phase);
+                    progress(ctx, "phase 1 taken out and added back in HICCUP_WAIT while its retry is held");
+                    bench.run_cycles(200);
+                    ctx.expect.score(!(bench.out().busy >> phase & 1u) && ctx.model.retry_held(phase),
+                                     "take-out or add took effect on line 1 while its retry was held");
 
                     // First retry in HICCUP_WAIT fails, and the second runs across the restart
                     wait_for(ctx, [&] { return bench.out().busy >> phase & 1u; }, 2 * kFrameCycles + 16,
