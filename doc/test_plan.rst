@@ -111,7 +111,8 @@ because the feature or the test is not built yet.
    * - Held background retry kept through a hiccup or a shutdown, and a
        phase that recovers through a hiccup
      - ``recov_stop_hiccup``, ``top_retry_hiccup_held``,
-       ``tb_cal_held_retry_hiccup``, ``tb_cal_held_retry_fault_off``
+       ``tb_cal_held_retry_hiccup``, ``tb_cal_held_retry_fault_off``,
+       ``tb_cal_held_retry_reset`` (a reset with the retry held)
      - written
    * - Stopped or runaway ring at startup out of retries within 50 us
      - ``top_fault_runaway_startup``

@@ -773,6 +773,27 @@ std::vector<Case> build_cases() {
                                      "retry answered at the OFF entry started, or the line gave up");
                   }});
 
+  // A reset with a retry held in HICCUP_WAIT leaves nothing behind
+  list.push_back({"held_retry_reset", 800000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 1;
+                    reach_regulation(ctx);
+                    bench.run_cycles(4000);
+                    hold_first_retry(ctx, phase, kNeverPs);
+                    bench.rail(kRailHiccupWait);
+                    bench.run_cycles(200);
+                    power_on(ctx);
+                    progress(ctx, "reset with the retry of line 1 held in HICCUP_WAIT");
+                    bool started = false;
+                    bench.run_until([&] { return started = started || bench.out().busy != 0; }, 3 * kFrameCycles);
+                    ctx.expect.score(!started && !ctx.model.retry_held(phase) && bench.out().table[phase].retries == 0 &&
+                                         !bench.out().table[phase].gave_up,
+                                     "attempt, held retry or retry count left after the reset");
+                    start_rail(ctx);
+                    regulate(ctx);
+                    bench.run_cycles(4000);
+                  }});
+
   // A held retry dropped by a latch, and the retry count after it
   list.push_back({"held_retry_drop", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
