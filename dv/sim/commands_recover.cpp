@@ -849,7 +849,11 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
       break;
     }
   }
-  const double gap = widest_gap(phase, fallback_ps, fine_back ? fine_back : limit);
+  // A restart spends its soft-start with few pulses, so only gaps while power good is high count
+  double gap = 0.0;
+  for (const auto& span : outside_rail_stops(stops_, fallback_ps, fine_back ? fine_back : limit, 0, 0)) {
+    gap = std::max(gap, widest_gap(phase, span.first, span.second));
+  }
   if (gap > 2.0 * tsw) {
     misses.push_back(format("no pulse for %.3f us while coarse-only (two periods are %.3f us)", gap * 1e-6, 2.0 * tsw * 1e-6));
   }

@@ -180,8 +180,9 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   shutdown keeps the retry. A line that gives up during a hiccup or a
   shutdown stays coarse-only after the restart, as it does without one.
 - `recov_stop_hiccup` does not score the rail window, the stage-enable
-  falls or the on-time of pulses while power good is low, nor the on-time of
-  pulses that start less than one switching period before power good falls.
+  falls, the on-time or the gaps between coarse-only pulses while power good
+  is low, nor the on-time of pulses that start less than one switching
+  period before power good falls.
   The rail is scored again from the moment power good returns.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
