@@ -242,7 +242,8 @@ it. A case whose test is not written yet says so.
        can be written at any time, and the attempt starts at its second
        window start as in regulation. Only OFF and LATCHED, from which the
        rail restarts through CALIBRATE, drop the retry.
-     - ``recov_stop_hiccup``, ``tb_cal_held_retry_hiccup``,
+     - ``recov_stop_hiccup``, ``recov_stop_hiccup_restart``,
+       ``recov_stop_shutdown``, ``tb_cal_held_retry_hiccup``,
        ``tb_cal_held_retry_fault_off``, ``tb_cal_held_retry_drop``,
        ``tb_cal_held_retry_drop_off``, ``top_retry_hiccup_held``, and the
        retry assertions of the calibration checker in every simulation

@@ -110,7 +110,9 @@ because the feature or the test is not built yet.
      - written
    * - Held background retry kept through a hiccup or a shutdown, and a
        phase that recovers through a hiccup
-     - ``recov_stop_hiccup``, ``top_retry_hiccup_held``,
+     - ``recov_stop_hiccup``, ``recov_stop_hiccup_restart`` (the passing
+       retry runs across the restart), ``recov_stop_shutdown``,
+       ``top_retry_hiccup_held``,
        ``tb_cal_held_retry_hiccup``, ``tb_cal_held_retry_fault_off``,
        ``tb_cal_held_retry_reset`` (a reset with the retry held)
      - written
