@@ -132,7 +132,7 @@ with it. The targets are the requirements' figures.
 | Power good at 0.80 V | 262.7 us after rail enable | | `make test` (`top_startup_seed*`) |
 | Stopped line to coarse-only, stuck low and stuck high | in soft-start: 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each); in regulation at 60 A: 1.12, 1.05 and 1.74 switching periods | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`, `recov_stop_*`) |
 | Runaway line at startup to give-up | 0.71 us after the first attempt | 50 us | `make test` (`top_fault_runaway_startup`) |
-| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.63 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.94 mV on a single-phase rail at 20 A; 3.33 mV worst for PHASE_EN take-outs and add-backs and CAL_CTRL starts at 60 A; 4.89 mV for a 30 us line stop through a hiccup, scored while power good is high | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse`, a known issue) |
+| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.63 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.94 mV on a single-phase rail at 20 A; 3.33 mV worst for PHASE_EN take-outs and add-backs and CAL_CTRL starts at 60 A; 4.89 mV worst for 30 us line stops through a hiccup or a shutdown, scored while power good is high | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse`, a known issue) |
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
@@ -179,11 +179,16 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   startup calibration of the next start from OFF gives it. A hiccup or a
   shutdown keeps the retry. A line that gives up during a hiccup or a
   shutdown stays coarse-only after the restart, as it does without one.
-- `recov_stop_hiccup` does not score the rail window, the stage-enable
-  falls, the on-time or the gaps between coarse-only pulses while power good
-  is low, nor the on-time of pulses that start less than one switching
-  period before power good falls.
-  The rail is scored again from the moment power good returns.
+- The recovery runs through a hiccup or a shutdown (`recov_stop_hiccup`,
+  `recov_stop_hiccup_restart`, `recov_stop_shutdown`) do not score the rail
+  window, the stage-enable falls, the on-time or the gaps between
+  coarse-only pulses while power good is low, nor the on-time of pulses that
+  start less than one switching period before power good falls. The rail is
+  scored again from the moment power good returns. The runs do not check by
+  themselves that a retry was held when the rail stopped. Their logs show it
+  for the present design: the hiccup at 410 us comes between the first
+  failure (402 us) and the first retry (416 us), and the shutdown at 419 us
+  while the second retry is held.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
 - A background attempt on a phase that switches in coarse-only mode writes
