@@ -176,7 +176,7 @@ void retry_meets_rail(Context& ctx, int phase, int rail) {
   bench.answer_max_cycles = 8;
 }
 
-// Attempts of a line that ended with a result, not an abort
+// Count the attempts of a line that ended with a result, not an abort
 size_t finished(Context& ctx, int line) {
   size_t count = 0;
   for (const Result& result : ctx.model.results_of(line)) count += result.aborted ? 0 : 1;
