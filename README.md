@@ -9,7 +9,8 @@ line tracks drift in the background, and a phase whose line fails is degraded
 to coarse-only timing while the rail stays up.
 
 The block is written in SystemVerilog for a 400 MHz core clock. What is seen
-at its ports and registers is specified in `doc/interface.rst`.
+at its ports and registers is specified in `doc/interface.rst`. This is
+release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
 
 ```
              APB4                   error ADC            Vin, temperature
@@ -82,18 +83,19 @@ at its ports and registers is specified in `doc/interface.rst`.
 
 ## Running
 
-You need Verilator 5, slang, Yosys with SymbiYosys, g++ and Python 3. The
-synthesis and layout steps use the tools described in `tools/README.rst`.
+You need Verilator 5, slang, Verible, Yosys with SymbiYosys, g++ and Python
+3. The synthesis and layout steps use the tools described in
+`tools/README.rst`.
 
 | Command | What it does |
 |---|---|
 | `make lint elab test formal coverage mutants` | the test command that CI runs (`.ci/run`) |
-| `make lint` | Verilator `-Wall` and slang on the four builds |
+| `make lint` | the RTL's formatting, then Verilator `-Wall` and slang on the four builds |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests |
 | `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger and its take-out states |
 | `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live` with every bound checker, in the team's simulator (see `tools/`) |
-| `make coverage` | tests with line and branch coverage, and the test plan's cover points |
+| `make coverage` | tests with line and branch coverage, and the test plan's cover points; given with `test`, as CI does, it is the only run of the tests and `test` takes its verdict |
 | `make mutants` | the mutant table |
 | `make synth` | synthesis of the full design at 400 MHz |
 | `make pnr` | place and route of the full design at the slow and fast corners, the layout report check, the pulse gate check on the routed netlist and the equivalence of the routed netlist |
