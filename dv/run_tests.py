@@ -15,11 +15,17 @@ the run.
 
 Every command gets MRT_RTL_ROOT, MRT_BUILD_ROOT, MRT_TEST_NAME and
 MRT_TEST_LOG in its environment.
+
+With --needed-builds, a list's build steps run only until the program of every
+picked test is there, where each such program lies below MRT_BUILD_ROOT; a
+test whose program lies elsewhere still gets every build step. The mutant
+runner uses it, because each mutant builds into an empty folder.
 """
 
 import argparse
 import os
 import re
+import shlex
 import signal
 import subprocess
 import sys
@@ -139,6 +145,8 @@ def main():
     parser.add_argument("--known-issues", type=Path)
     parser.add_argument("--only", action="append", default=[],
                         help="run only this test (repeatable)")
+    parser.add_argument("--needed-builds", action="store_true",
+                        help="stop a list's build steps once its tests' programs are there")
     parser.add_argument("--log-dir", type=Path)
     parser.add_argument("--results", type=Path,
                         help="write name, status, exit code and seconds here")
@@ -203,7 +211,12 @@ def main():
     runnable = []
     for path, builds, tests in plan:
         failed_build = None
+        programs = [test_program(test, env) for test in tests]
         for number, build in enumerate(builds, start=1):
+            if args.needed_builds and all(program and program.exists() for program in programs):
+                print(f"{'BUILD-SKIP':10} {build.command}  (every picked test's program is built)")
+                sys.stdout.flush()
+                continue
             slug = re.sub(r"[^A-Za-z0-9]+", "_", list_name(path))
             log_path = log_dir / f"build-{slug}-{number}.log"
             print(f"{'BUILD':10} {build.command}")
@@ -264,6 +277,25 @@ def list_name(path):
         return str(folder.relative_to(ROOT))
     except ValueError:
         return str(folder)
+
+
+def test_program(test, env):
+    """Return the program that a test runs if it lies below MRT_BUILD_ROOT, else None."""
+    try:
+        words = shlex.split(test.command)
+    except ValueError:
+        return None
+    if not words:
+        return None
+    build_root = Path(env["MRT_BUILD_ROOT"]).resolve()
+    program = Path(os.path.expandvars(words[0].replace("$MRT_BUILD_ROOT", env["MRT_BUILD_ROOT"])))
+    if not program.is_absolute() or "$" in str(program):
+        return None
+    try:
+        program.resolve().relative_to(build_root)
+    except ValueError:
+        return None
+    return program
 
 
 def judge_build(code):
