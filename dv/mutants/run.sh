@@ -6,15 +6,16 @@
 # Runs every open row of mutants.tsv (or those of the units named): copies rtl/
 # to build/mutants/<id>/rtl, applies the row's change there and runs the row's
 # test against the copy, with MRT_RTL_ROOT and MRT_BUILD_ROOT pointing into
-# build/mutants/<id>/. A mutant is killed only if the test fails by its own
-# checks, that is its log holds a line that begins with "TEST FAILED" (the
-# cycle watchdog reports so too) or an assertion failure. A build error, a
-# crash without such a line or a wall-clock time-out kills nothing and is
-# reported apart. A row whose status is "equivalent: ..." runs its proof
-# (dv/mutants/equiv/prove.sh) instead, to the depth in cycles that the status
-# names. MUTANT_JOBS mutants run at once. The script ends with a
-# TEST PASSED or TEST FAILED line, so a unit's share of the table joins CI as
-# one line of its test list, for example:
+# build/mutants/<id>/. Only the build steps that the test's program needs are
+# run. A mutant is killed only if the test fails by its own checks, that is
+# its log holds a line that begins with "TEST FAILED" (the cycle watchdog
+# reports so too) or an assertion failure. A build error, a crash without such
+# a line or a wall-clock time-out kills nothing and is reported apart. A row
+# whose status is "equivalent: ..." runs its unbounded eqy proof
+# (dv/mutants/equiv/prove.sh) instead. Proofs and tests share one pool of
+# MUTANT_JOBS slots. The script ends with a TEST PASSED or TEST FAILED line, so
+# a unit's share of the table joins CI as one line of its test list, for
+# example:
 #
 #   mutants_cal timeout=3600 dv/mutants/run.sh cal
 #
@@ -76,7 +77,7 @@ run_one() {
   lists+=("$root"/dv/tb/*/tests.txt)
   shopt -u nullglob
   MRT_RTL_ROOT=$dir/rtl MRT_BUILD_ROOT=$dir/build \
-    python3 "$root/dv/run_tests.py" --jobs 1 --only "$test_name" \
+    python3 "$root/dv/run_tests.py" --jobs 1 --needed-builds --only "$test_name" \
     --log-dir "$dir/tests" --results "$dir/results.tsv" "${lists[@]}" > "$dir/run.log" 2>&1 || true
 
   local result=""
@@ -101,13 +102,11 @@ run_one() {
 
 # Run the proof of an equivalent row and write its verdict
 prove_one() {
-  local id=$1 status depth dir
-  status=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table")
-  depth=$(printf '%s\n' "$status" | sed -n 's/.* \([0-9][0-9]*\) cycles.*/\1/p')
+  local id=$1 dir
   dir=$work/$id
   mkdir -p "$dir"
-  if "$here/equiv/prove.sh" "$id" "${depth:-8}" > "$dir/proof.log" 2>&1 && grep -qx "TEST PASSED" "$dir/proof.log"; then
-    printf '%s\tproved\tno difference in %s cycles from reset\n' "$id" "${depth:-8}" > "$dir/verdict"
+  if "$here/equiv/prove.sh" "$id" > "$dir/proof.log" 2>&1 && grep -qx "TEST PASSED" "$dir/proof.log"; then
+    printf '%s\tproved\tequivalent by eqy, unbounded\n' "$id" > "$dir/verdict"
   else
     printf '%s\tunproved\tthe proof failed or did not finish (see %s)\n' "$id" "$dir/proof.log" > "$dir/verdict"
   fi
@@ -172,19 +171,17 @@ total=$(printf '%s\n' "$rows" | wc -l)
 echo "mutants: $total rows, $closed waived, running the proofs and tests of the others $jobs at a time"
 mkdir -p "$work"
 
-# Prove the equivalent rows
-if [ -n "$equiv_ids" ]; then
-  printf '%s\n' "$equiv_ids" | xargs -P "$jobs" -I{} bash "$0" --prove {} | while IFS=$'\t' read -r id verdict detail; do
-    printf 'mutants: %-6s %-9s %s\n' "$id" "$verdict" "$detail"
+# Prove the equivalent rows and run the open ones in one pool
+{
+  for id in $equiv_ids; do
+    echo "--prove $id"
   done
-fi
-
-# Run the open rows
-if [ -n "$open_ids" ]; then
-  printf '%s\n' "$open_ids" | xargs -P "$jobs" -I{} bash "$0" --one {} | while IFS=$'\t' read -r id verdict detail; do
-    printf 'mutants: %-6s %-9s %s\n' "$id" "$verdict" "$detail"
+  for id in $open_ids; do
+    echo "--one $id"
   done
-fi
+} | xargs -P "$jobs" -L 1 bash "$0" | while IFS=$'\t' read -r id verdict detail; do
+  printf 'mutants: %-6s %-9s %s\n' "$id" "$verdict" "$detail"
+done
 
 # Summary
 : > "$work/results.tsv"
