@@ -41,6 +41,8 @@ FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/tests/cover_waivers.txt
+MUTANT_SHARES ?= 4
+MUTANT_JOBS ?= 2
 
 .PHONY: help lint lint-waivers elab test synth pnr pulse-gate formal coverage mutants clean
 
@@ -153,7 +155,7 @@ formal:
 # Mutants
 
 mutants:
-	@$(RUN_TESTS) --jobs 2 dv/mutants/tests.txt
+	@MUTANT_JOBS=$(MUTANT_JOBS) $(RUN_TESTS) --jobs $(MUTANT_SHARES) dv/mutants/tests.txt
 
 # One-cell pulse gate on every phase
 pulse-gate: synth
