@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
 # Murter-COT mutant equivalence
 #
-# Usage: dv/mutants/equiv/prove.sh ID [DEPTH]
+# Usage: dv/mutants/equiv/prove.sh ID
 
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-id=${1:?usage: prove.sh ID [DEPTH]}
-depth=${2:-8}
+scopes=$here/scopes.tsv
+id=${1:?usage: prove.sh ID}
 work=$root/build/mutants/$id/equiv
+timeout=${EQUIV_TIMEOUT:-900}
+depth=4
 
 fail() {
   echo "equiv $id: $1"
@@ -18,8 +20,15 @@ fail() {
   exit 1
 }
 
-command -v yosys > /dev/null || fail "yosys is not on PATH"
-command -v sby > /dev/null || fail "sby is not on PATH"
+for tool in yosys eqy sby yosys-abc; do
+  command -v "$tool" > /dev/null || fail "$tool is not on PATH"
+done
+
+# Look up the scope of the row
+scope=$(awk -F'\t' -v id="$id" '$1 == id' "$scopes")
+[ -n "$scope" ] || fail "no line for $id in $scopes"
+IFS=$'\t' read -r _ unit keep <<< "$scope"
+[ "$keep" = "-" ] && keep=""
 
 # Apply the change to a copy
 rm -rf "$work"
@@ -30,67 +39,91 @@ echo "equiv $id: change applied at $where"
 # Name the flip-flop that the line assigns
 old=$(awk -F'\t' -v id="$id" '$1 == id { print $5 }' "$table")
 flop=$(printf '%s\n' "$old" | sed -n 's/^\([A-Za-z_][A-Za-z0-9_]*\)[[:space:]]*<=.*/\1/p')
-keep=""
+unmatched=""
 if [ -n "$flop" ]; then
-  echo "equiv $id: $flop is left out of the comparison"
-  keep="*/w:*.$flop %d"
+  unmatched="$flop *.$flop"
 fi
 
-# Read one side, flattened
+# Find the module of the unit
+top=mrt_top
+if [ "$unit" != "-" ]; then
+  top=$(yosys -p "read_slang --keep-hierarchy -F $root/rtl/mrt.f --top mrt_top; hierarchy -top mrt_top; ls" 2>&1 \
+    | awk -v path="\$mrt_top.$unit" '{ n = length(path) } substr($1, length($1) - n + 1) == path { print $1 }')
+  [ "$(printf '%s\n' "$top" | grep -c .)" -eq 1 ] || fail "no single instance $unit in mrt_top"
+  echo "equiv $id: scope is the unit $unit ($top)"
+else
+  echo "equiv $id: scope is mrt_top with ${keep} kept, every other instance cut at its ports"
+fi
+echo "equiv $id: left unmatched: ${flop:-nothing}"
+
+# Read one side, start it in the state after reset and narrow it to the scope
 read_side() {
-  cat << SIDE
-read_slang -F $1/mrt.f --top mrt_top
-hierarchy -top mrt_top
-proc
-flatten
-memory -nomap
-memory_map
-opt_clean
-rename mrt_top $2
-design -stash $2
-SIDE
+  local rtl=$1 selection="* mrt_top %d *\$mrt_top.u_rst_sync %d" instance
+  for instance in $keep; do
+    selection="$selection *\$mrt_top.$instance %d"
+  done
+  echo "read_slang --keep-hierarchy -F $rtl/mrt.f --top mrt_top"
+  echo "hierarchy -top mrt_top"
+  echo "proc"
+  echo "memory_map"
+  echo "opt_clean"
+  echo "sim -clock clk_i -resetn rst_ni -rstlen 2 -n 2 -w"
+  if [ "$top" = mrt_top ]; then
+    echo "setattr -mod -set keep_hierarchy 1 $selection"
+    echo "flatten"
+    echo "expose -evert mrt_top/c:* mrt_top/t:\$* %d"
+    echo "hierarchy -top mrt_top"
+  else
+    echo "hierarchy -top $top"
+    echo "rename $top ${top%%\$*}"
+    echo "flatten"
+  fi
+  echo "opt_clean"
+  echo "select -set state t:\$*ff* %x:+[Q] w:* %i"
+  echo "rename -hide w:* x:* %d @state %d"
+  if [ -n "$flop" ]; then
+    echo "select -assert-min 1 w:$flop w:*.$flop %u"
+  fi
 }
 
 {
-  read_side "$root/rtl" gold
-  read_side "$work/gate/rtl" gate
-  echo "design -copy-from gold -as gold gold"
-  echo "design -copy-from gate -as gate gate"
-  if [ -n "$flop" ]; then
-    echo "select -assert-min 1 gold/w:*.$flop"
-    echo "select -assert-min 1 gate/w:*.$flop"
-  fi
-  echo "expose -dff -shared gold/w:* gate/w:* %u $keep"
-  echo "miter -equiv -flatten -make_assert gold gate miter"
-  echo "hierarchy -top miter"
-  echo "setundef -init -zero"
-  echo "write_rtlil $work/miter.il"
-} > "$work/miter.ys"
+  echo "[gold]"
+  read_side "$root/rtl"
+  echo
+  echo "[gate]"
+  read_side "$work/gate/rtl"
+  echo
+  echo "[match *]"
+  for name in $unmatched; do
+    echo "gold-nomatch $name"
+    echo "gate-nomatch $name"
+  done
+  echo
+  echo "[collect *]"
+  echo "group *"
+  echo
+  echo "[strategy induction]"
+  echo "use sby"
+  echo "depth $depth"
+  echo "timeout $timeout"
+  echo "engine smtbmc yices"
+} > "$work/$id.eqy"
 
-echo "equiv $id: building the miter"
-yosys -q -l "$work/miter.log" "$work/miter.ys" > /dev/null 2>&1 || fail "the miter did not build (see $work/miter.log)"
-
-cat > "$work/miter.sby" << SBY
-[options]
-mode bmc
-depth $depth
-
-[engines]
-abc bmc3
-
-[script]
-read_rtlil miter.il
-prep -top miter
-
-[files]
-$work/miter.il
-SBY
-
-echo "equiv $id: searching $depth cycles"
-if sby -f -d "$work/sby" "$work/miter.sby" > "$work/sby.log" 2>&1 && grep -q "DONE (PASS" "$work/sby.log"; then
-  echo "equiv $id: no difference within $depth cycles"
+# Prove it
+echo "equiv $id: running eqy, k-induction of depth $depth"
+status=0
+# Keep TMPDIR short, because ABC can hang on a long one
+(cd "$work" && TMPDIR=/tmp eqy -f -d "$work/eqy" "$work/$id.eqy" > "$work/eqy.log" 2>&1) || status=$?
+compared=$(cat "$work"/eqy/partitions/*.sv 2> /dev/null | grep -c '^ *miter_cmp_prop #(' || true)
+inducted=$(cat "$work"/eqy/strategies/*/induction/*/logfile.txt 2> /dev/null | grep -c "successful proof by k-induction" || true)
+if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/eqy.log" \
+  && ! grep -q "Failed to prove" "$work/eqy.log" && [ "$compared" -gt 0 ] && [ "$inducted" -gt 0 ]; then
+  echo "equiv $id: $compared matched ports and flip-flops compared at every cycle, proved by k-induction"
+  echo "equiv $id: equivalent, unbounded"
   echo "TEST PASSED"
+elif grep -q "partitions not equivalent" "$work/eqy.log"; then
+  fail "eqy found a difference (see $work/eqy/strategies)"
 else
-  tail -n 5 "$work/sby.log"
-  fail "a difference was found or the search did not finish (see $work/sby.log)"
+  grep -E "Could not prove|ERROR" "$work/eqy.log" | head -n 5 || true
+  fail "eqy did not decide (see $work/eqy.log)"
 fi
