@@ -139,7 +139,7 @@ with it. The targets are the requirements' figures.
 | SAR, trim hand-off, cause log and pulse proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
-| Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) shown equal by a miter for 8 cycles from reset, a bounded proof | every one killed or proved equivalent, two waived at most | `make mutants` |
+| Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,686 cells, 6,762 um2; worst slack before layout +206 ps on the core clock, +1,659 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +149 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +168.8 ps (BC), worst hold slack +54.3 ps (WC) and +16.5 ps (BC); 48,608 cells without fill, 7,242 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
@@ -187,12 +187,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 - The bracket check has no margin for drift during an attempt (see Drift
   during an attempt in the specification). The drift test logs one bracket
   failure at startup, whose retry passes.
-- Six mutants (m002, m003, m004, m007, m009 and m011) are closed by a bounded
-  proof, not an unbounded one. A miter of the whole block finds no output and
-  no other flip-flop that differs within 8 cycles of reset, with every input
-  free. That they stay equal after that rests on an argument from the
-  structure of the two copies (`dv/mutants/equiv/README.rst`), and the model
-  steps the ring counters with the core clock.
+- The six equivalent mutants (m002, m003, m004, m007, m009 and m011) are
+  proved with every clock taken as the core clock, with the asynchronous
+  resets modelled at clock edges, and for the default parameters only. Four
+  of them are proved on the top level with the instances outside their scope
+  cut at their ports (`dv/mutants/equiv/README.rst`).
 - `top_log_wrap` places its causes next to the 256 us steps of the
   timestamp with waits that assume the present latency from a CAL_CTRL write
   to the cause. A change of that latency by more than about four cycles
