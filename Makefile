@@ -41,8 +41,8 @@ FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/tests/cover_waivers.txt
-MUTANT_SHARES ?= 4
-MUTANT_JOBS ?= 2
+MUTANT_SHARES ?= 3
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 2) / 3 )))
 
 .PHONY: help lint lint-waivers elab test synth pnr pulse-gate formal coverage mutants clean
 
