@@ -191,7 +191,7 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   proved with every clock taken as the core clock, with the asynchronous
   resets modelled at clock edges, and for the default parameters only. Four
   of them are proved on the top level with the instances outside their scope
-  cut at their ports (`dv/mutants/equiv/README.rst`).
+  cut at their ports (see Scopes in Mutant equivalence).
 - `top_log_wrap` places its causes next to the 256 us steps of the
   timestamp with waits that assume the present latency from a CAL_CTRL write
   to the cause. A change of that latency by more than about four cycles
