@@ -58,7 +58,7 @@ echo "equiv $id: left unmatched: ${flop:-nothing}"
 
 # Read one side, start it in the state after reset and narrow it to the scope
 read_side() {
-  local rtl=$1 selection="* mrt_top %d *\$mrt_top.u_rst_sync %d" instance
+  local rtl=$1 side=$2 selection="* mrt_top %d *\$mrt_top.u_rst_sync %d" instance
   for instance in $keep; do
     selection="$selection *\$mrt_top.$instance %d"
   done
@@ -69,6 +69,9 @@ read_side() {
   echo "opt_clean"
   echo "sim -clock clk_i -resetn rst_ni -rstlen 2 -n 2 -w"
   if [ "$top" = mrt_top ]; then
+    echo "select $selection"
+    echo "write_rtlil -selected $work/cut_$side.il"
+    echo "select -clear"
     echo "setattr -mod -set keep_hierarchy 1 $selection"
     echo "flatten"
     echo "expose -evert mrt_top/c:* mrt_top/t:\$* %d"
@@ -88,10 +91,10 @@ read_side() {
 
 {
   echo "[gold]"
-  read_side "$root/rtl"
+  read_side "$root/rtl" gold
   echo
   echo "[gate]"
-  read_side "$work/gate/rtl"
+  read_side "$work/gate/rtl" gate
   echo
   echo "[match *]"
   for name in $unmatched; do
@@ -109,6 +112,12 @@ read_side() {
   echo "engine smtbmc yices"
 } > "$work/$id.eqy"
 
+# Check that every cut instance is the same on both sides
+same_cut() {
+  [ -f "$work/cut_gold.il" ] && [ -f "$work/cut_gate.il" ] || return 1
+  cmp -s <(grep -v 'attribute .src' "$work/cut_gold.il") <(grep -v 'attribute .src' "$work/cut_gate.il")
+}
+
 # Prove it
 echo "equiv $id: running eqy, k-induction of depth $depth"
 status=0
@@ -116,6 +125,9 @@ status=0
 (cd "$work" && TMPDIR=/tmp eqy -f -d "$work/eqy" "$work/$id.eqy" > "$work/eqy.log" 2>&1) || status=$?
 compared=$(cat "$work"/eqy/partitions/*.sv 2> /dev/null | grep -c '^ *miter_cmp_prop #(' || true)
 inducted=$(cat "$work"/eqy/strategies/*/induction/*/logfile.txt 2> /dev/null | grep -c "successful proof by k-induction" || true)
+if [ "$top" = mrt_top ] && ! same_cut; then
+  fail "an instance cut at its ports differs between the two sides, so it must be kept"
+fi
 if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/eqy.log" \
   && ! grep -q "Failed to prove" "$work/eqy.log" && [ "$compared" -gt 0 ] && [ "$inducted" -gt 0 ]; then
   echo "equiv $id: $compared matched ports and flip-flops compared at every cycle, proved by k-induction"
