@@ -42,6 +42,8 @@ FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
 COVER_WAIVERS := dv/tests/cover_waivers.txt
+MUTANT_SHARES ?= 3
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 2) / 3 )))
 
 .PHONY: help lint lint-waivers lint-format elab test synth pnr pulse-gate formal coverage mutants clean
 
@@ -173,7 +175,7 @@ formal:
 # Mutants
 
 mutants:
-	@$(RUN_TESTS) --jobs 2 dv/mutants/tests.txt
+	@MUTANT_JOBS=$(MUTANT_JOBS) $(RUN_TESTS) --jobs $(MUTANT_SHARES) dv/mutants/tests.txt
 
 # One-cell pulse gate on every phase
 pulse-gate: synth
