@@ -511,7 +511,7 @@ void Model::reset_state() {
   pending_ = false;
   pending_before_ = false;
   trigger_before_ = false;
-  rotation_ = kNumPhases - 1;
+  picker_.reset();
   last_picks_ = 0;
   vin_avg_ = kVinAvgReset;
   vin_sum_ = 0;
@@ -745,27 +745,17 @@ void Model::sequence(uint64_t edge, bool trigger) {
     if (enabled && !bit(over_limit, phase) && free) pickable |= 1u << phase;
   }
 
-  // Rotation from the phase after the last start
-  uint32_t picks = 0;
-  if (boost) {
-    picks = pickable;
-  } else if (request) {
-    for (int offset = 1; offset <= kNumPhases; ++offset) {
-      const int phase = (rotation_ + offset) % kNumPhases;
-      if (bit(pickable, phase)) {
-        picks = 1u << phase;
-        break;
-      }
-    }
-  }
+  // Flagged phases under boost, else the rotation from the phase after the last start
+  const Pick pick = picker_.pick({pickable, request, boost});
+  const uint32_t picks = pick.phases;
 
   // Against the starts that the ports show two edges later
   const uint32_t observed = observed_starts(cycle + 2);
   if (picks != 0 || observed != 0) {
     const std::string detail = format("pick cycle %llu: predicted %02x, seen %02x (request %d, pending %d, boost %d, "
-                                      "pickable %02x, u %d, ramp %d)",
-                                      ull(cycle), picks, observed, request, pending_, boost, pickable, loop_.u(),
-                                      loop_.ramp());
+                                      "flags %02x, pickable %02x, u %d, ramp %d)",
+                                      ull(cycle), picks, observed, request, pending_, boost, picker_.flags(), pickable,
+                                      loop_.u(), loop_.ramp());
     checks_.start_edge.score((picks != 0) == (observed != 0), detail);
     if (picks != 0 && observed != 0) checks_.start_phase.score(picks == observed, detail);
     if (picks != observed) resync("start", detail);
@@ -774,19 +764,14 @@ void Model::sequence(uint64_t edge, bool trigger) {
   // Resynchronize on what the ports show
   bool new_pending = false;
   if (observed != 0) {
-    if (!request && !boost) loop_.override_trigger(true);
-    int last = rotation_;
-    for (int offset = 1; offset <= kNumPhases; ++offset) {
-      const int phase = (rotation_ + offset) % kNumPhases;
-      if (bit(observed, phase)) last = phase;
-    }
-    rotation_ = last;
-  } else if (picks != 0 && !boost && trigger && !pending_) {
+    if (!request && !pick.flagged) loop_.override_trigger(true);
+  } else if (picks != 0 && !pick.flagged && trigger && !pending_) {
     loop_.override_trigger(false);
   } else {
     // A request that finds no phase pickable is held, under boost as well
-    new_pending = request && (!boost || picks == 0) && running;
+    new_pending = request && running;
   }
+  picker_.advance(boost, observed);
   if (cycle >= options_.trace_from && cycle <= options_.trace_to && options_.progress != nullptr) {
     *options_.progress << format("[model] cycle %llu: u %d ramp %d trigger %d pending %d boost %d pickable %02x "
                                  "picks %02x seen %02x integrator %lld A1 %lld A2 %lld\n",

@@ -13,6 +13,7 @@
 #include "mrt_check.h"
 #include "mrt_loop.h"
 #include "mrt_model.h"
+#include "mrt_pick.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
 #include "mrt_shed.h"
@@ -241,7 +242,7 @@ class Model : public ReferenceModel {
   // Loop and sequencer
   LoopModel loop_;
   bool pending_ = false;
-  int rotation_ = kNumPhases - 1;
+  PhasePicker picker_;
   uint32_t last_picks_ = 0;
   std::deque<bool> trigger_history_;
   void sequence(uint64_t edge, bool trigger);

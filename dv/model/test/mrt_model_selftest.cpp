@@ -7,6 +7,7 @@
 
 #include "mrt_loop.h"
 #include "mrt_model.h"
+#include "mrt_pick.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
 #include "mrt_ton.h"
@@ -148,6 +149,50 @@ void boost_rules() {
   expect(!loop.boost(), "boost clears at the first edge outside REGULATE");
 }
 
+// One start per phase per boost episode, then starts on request only
+void boost_picks() {
+  mrt::PhasePicker picker;
+  mrt::Pick pick = picker.pick({0x0F, false, true});
+  expect(pick.phases == 0x0F && pick.flagged, "first boost cycle starts every pickable phase without a request");
+  picker.advance(true, pick.phases);
+  expect(picker.rotation() == 3 && picker.flags() == 0xF0, "the last start in rotation order, phase 3, sets the rotation");
+
+  pick = picker.pick({0x0F, false, true});
+  expect(pick.phases == 0, "phases started under the same boost are not started again without a request");
+  picker.advance(true, 0);
+  pick = picker.pick({0x03, true, true});
+  expect(pick.phases == 0x01 && !pick.flagged, "a request with no flagged phase pickable takes phase 0 after phase 3");
+  picker.advance(true, pick.phases);
+  expect(picker.rotation() == 0 && picker.flags() == 0xF0, "the request start moves the rotation to phase 0");
+  pick = picker.pick({0x00, true, true});
+  expect(pick.phases == 0 && !pick.flagged, "a request with nothing pickable under boost starts nothing");
+
+  pick = picker.pick({0x31, true, true});
+  expect(pick.phases == 0x30 && pick.flagged, "flagged phases 4 and 5 serve the request and phase 0 is passed over");
+  picker.advance(true, pick.phases);
+  expect(picker.rotation() == 5 && picker.flags() == 0xC0, "phase 5 sets the rotation, phases 6 and 7 keep their flags");
+  pick = picker.pick({0xC1, false, true});
+  expect(pick.phases == 0xC0, "phases 6 and 7 start once pickable, still in the same boost");
+  picker.advance(true, pick.phases);
+  expect(picker.rotation() == 7 && picker.flags() == 0x00, "every flag is spent");
+
+  picker.advance(false, 0);
+  expect(picker.flags() == 0xFF, "flags re-arm at the edge after a cycle without boost");
+  pick = picker.pick({0x0F, false, false});
+  expect(pick.phases == 0, "no start without boost and without a request");
+  pick = picker.pick({0x0F, true, false});
+  expect(pick.phases == 0x01 && !pick.flagged, "without boost a request takes the first pickable phase after phase 7");
+  picker.advance(false, pick.phases);
+  expect(picker.flags() == 0xFF, "a start without boost spends no flag");
+  pick = picker.pick({0x0F, false, true});
+  expect(pick.phases == 0x0F && pick.flagged, "the next boost starts phases 0 to 3 again");
+
+  mrt::PhasePicker wrap;
+  wrap.advance(false, 0x20);
+  wrap.advance(true, 0x41);
+  expect(wrap.rotation() == 0 && wrap.flags() == 0xBE, "from phase 5, starts of phases 6 and 0 leave the rotation at 0");
+}
+
 // The sample of the last held cycle releases the hold but does not integrate
 void release_sample() {
   mrt::LoopModel loop;
@@ -282,6 +327,8 @@ int main() {
   std::printf("model self-test: trigger hold-off and boost\n");
   trigger_hold_off();
   boost_rules();
+  std::printf("model self-test: boost picks\n");
+  boost_picks();
   release_sample();
   std::printf("model self-test: current sense\n");
   current_sense();
