@@ -99,6 +99,7 @@ module mrt_phase_seq
   logic                                      pending_q;
   phase_index_t                              rotation_base_q;
   logic         [NumPhases-1:0][MinOffW-1:0] off_gap_q;
+  phase_mask_t                               boost_flag_q;
 
   // Take phases out and back
   phase_mask_t                               shed_mark;
@@ -209,6 +210,9 @@ module mrt_phase_seq
   phase_mask_t  pickable;
   phase_mask_t  pickable_rotated;
   phase_mask_t  first_rotated;
+  phase_mask_t  boost_pick;
+  phase_mask_t  boost_pick_rotated;
+  logic         boost_pick_any;
   logic         request;
   logic         pick_any;
   phase_mask_t  start_d;
@@ -222,10 +226,15 @@ module mrt_phase_seq
   assign request = pending_q || vloop_seq_i.trigger;
   assign pick_any = |pickable;
 
+  // Start each phase once per boost episode
+  assign boost_pick = {NumPhases{vloop_seq_i.boost}} & pickable & boost_flag_q;
+  assign boost_pick_rotated = rotate_right(boost_pick, rotation_base_q);
+  assign boost_pick_any = |boost_pick;
+
   always_comb begin
-    if (vloop_seq_i.boost) begin
-      start_d = pickable;
-      rotation_base_d = rotation_base_q + highest_index(pickable_rotated) + 1'b1;
+    if (boost_pick_any) begin
+      start_d = boost_pick;
+      rotation_base_d = rotation_base_q + highest_index(boost_pick_rotated) + 1'b1;
     end else if (request) begin
       start_d = rotate_left(first_rotated, rotation_base_q);
       rotation_base_d = rotation_base_q + onehot_index(first_rotated) + 1'b1;
@@ -240,7 +249,13 @@ module mrt_phase_seq
   assign pending_d = rail_running && request && !(|start_d);
 
   logic rotation_en;
-  assign rotation_en = pick_any && (vloop_seq_i.boost || request);
+  assign rotation_en = boost_pick_any || (request && pick_any);
+
+  // Rearm the boost flags while boost is low
+  logic        boost_flag_en;
+  phase_mask_t boost_flag_d;
+  assign boost_flag_en = !vloop_seq_i.boost || (|start_d);
+  assign boost_flag_d  = vloop_seq_i.boost ? (boost_flag_q & ~start_d) : '1;
 
   // Register the sequencer state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,6 +267,7 @@ module mrt_phase_seq
       pending_q       <= 1'b0;
       rotation_base_q <= '0;
       off_gap_q       <= '1;
+      boost_flag_q    <= '1;
     end else begin
       active_q       <= active_d;
       active_count_q <= count_ones(active_d);
@@ -260,6 +276,9 @@ module mrt_phase_seq
       pending_q      <= pending_d;
       if (rotation_en) begin
         rotation_base_q <= rotation_base_d;
+      end
+      if (boost_flag_en) begin
+        boost_flag_q <= boost_flag_d;
       end
       for (int p = 0; p < NumPhases; p++) begin
         if (off_gap_en[p]) begin
