@@ -140,11 +140,29 @@ module mrt_seq_chk
   assign starting = |seq_out_i.start;
   assign pending_fell = pending_past && !seq_out_i.pending;
 
-  // Start only on a request or under boost
+  // Follow the boost flags from the starts seen at the outputs
+  // boost_flag_past holds the flags of the cycle before, the one whose pick
+  // the start strobe now shows.
+  logic [NumPhases-1:0] boost_flag_past;
+  logic [NumPhases-1:0] boost_flag_now;
+  logic [NumPhases-1:0] boost_pick_past;
+
+  assign boost_flag_now  = boost_past ? (boost_flag_past & ~seq_out_i.start) : '1;
+  assign boost_pick_past = boost_past ? (pickable_past & boost_flag_past) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_flag_past <= '1;
+    end else begin
+      boost_flag_past <= boost_flag_now;
+    end
+  end
+
+  // Start only on a request or by a boost pick
   a_start_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-      starting |-> (request_past || boost_past))
-  else $error("start without a pending request, a trigger or boost");
+      starting |-> (request_past || (|boost_pick_past)))
+  else $error("start without a pending request, a trigger or a boost pick");
 
   // Start one phase at a time unless under boost
   a_single_start :
@@ -165,11 +183,18 @@ module mrt_seq_chk
       (request && !(|pickable_i) && rail_running) |=> seq_out_i.pending)
   else $error("request lost while no phase was pickable");
 
-  // Start every pickable phase under boost
-  a_boost_starts_all :
+  // Start every pickable phase whose boost flag is set under boost
+  a_boost_starts_flagged :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-      boost_past |-> (seq_out_i.start == pickable_past))
-  else $error("boost did not start every pickable phase");
+      (|boost_pick_past) |-> (seq_out_i.start == boost_pick_past))
+  else $error("boost start %b, expected %b", seq_out_i.start, boost_pick_past);
+
+  // Give no phase a second boost start in one boost episode
+  a_boost_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+      (boost_past && (|(seq_out_i.start & ~boost_flag_past))) |->
+      (request_past && $onehot(seq_out_i.start)))
+  else $error("second start under one boost episode that is not a request pick");
 
   // Clear the pending flag only by a start or a rail stop
   a_pending_cleared_by_start :

@@ -18,6 +18,7 @@ module mrt_seq_cover
     input logic        [NumPhases-1:0]               in_next_i,
     input logic        [NumPhases-1:0]               wanted_i,
     input logic        [NumPhases-1:0]               pickable_i,
+    input logic        [NumPhases-1:0]               boost_flag_i,
     input logic        [NumPhases-1:0]               start_next_i,
     input logic        [PhaseIdxW-1:0]               rotation_base_i,
     input logic        [NumPhases-1:0][MinOffW-1:0]  off_gap_i
@@ -112,5 +113,8 @@ module mrt_seq_cover
   min_off_holds_start : cover property (@(posedge clk_i) disable iff (!rst_ni) request_i && (|off_held) && !(|start_next_i));
   request_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over);
   pending_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over && seq_out_i.pending);
+
+  // Boost
+  boost_flag_blocks_pick : cover property (@(posedge clk_i) disable iff (!rst_ni) boost_i && (|(pickable_i & ~boost_flag_i)));
 
 endmodule

@@ -14,6 +14,7 @@ bind mrt_phase_seq mrt_seq_cover u_seq_cover (
     .in_next_i      (in_next),
     .wanted_i       (wanted),
     .pickable_i     (pickable),
+    .boost_flag_i   (boost_flag_q),
     .start_next_i   (start_d),
     .rotation_base_i(rotation_base_q),
     .off_gap_i      (off_gap_q)

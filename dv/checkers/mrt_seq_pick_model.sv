@@ -35,6 +35,7 @@ module mrt_seq_pick_model
   logic         [NumPhases-1:0]        start_q;
   logic                                pending_q;
   phase_index_t                        next_q;
+  logic         [NumPhases-1:0]        boost_flag_q;
 
   // Edges since the edge that registered each phase's last pulse-done,
   // saturating once no MIN_OFF can matter
@@ -58,22 +59,26 @@ module mrt_seq_pick_model
   assign request_o = pending_q || trigger_i;
 
   // Pick in rotation order from the phase after the last one started
-  phase_index_t next_d;
+  phase_index_t                 next_d;
+  logic         [NumPhases-1:0] boost_pick;
+
+  assign boost_pick = boost_i ? (pickable_o & boost_flag_q) : '0;
 
   always_comb begin
     pick_o = '0;
     next_d = next_q;
-    for (int offset = NumPhases - 1; offset >= 0; offset--) begin
-      if (!boost_i && request_o && pickable_o[phase_index_t'(next_q + phase_index_t'(offset))]) begin
-        pick_o = '0;
-        pick_o[phase_index_t'(next_q + phase_index_t'(offset))] = 1'b1;
-        next_d = phase_index_t'(next_q + phase_index_t'(offset) + 1'b1);
-      end
-    end
-    if (boost_i) begin
-      pick_o = pickable_o;
+    if (boost_pick != '0) begin
+      pick_o = boost_pick;
       for (int offset = 0; offset < NumPhases; offset++) begin
-        if (pickable_o[phase_index_t'(next_q + phase_index_t'(offset))]) begin
+        if (boost_pick[phase_index_t'(next_q + phase_index_t'(offset))]) begin
+          next_d = phase_index_t'(next_q + phase_index_t'(offset) + 1'b1);
+        end
+      end
+    end else begin
+      for (int offset = NumPhases - 1; offset >= 0; offset--) begin
+        if (request_o && pickable_o[phase_index_t'(next_q + phase_index_t'(offset))]) begin
+          pick_o = '0;
+          pick_o[phase_index_t'(next_q + phase_index_t'(offset))] = 1'b1;
           next_d = phase_index_t'(next_q + phase_index_t'(offset) + 1'b1);
         end
       end
@@ -90,6 +95,7 @@ module mrt_seq_pick_model
       pending_q    <= 1'b0;
       next_q       <= '0;
       age_q        <= '1;
+      boost_flag_q <= '1;
     end else begin
       running_q    <= running_i;
       over_limit_q <= over_limit_i;
@@ -97,6 +103,7 @@ module mrt_seq_pick_model
       start_q      <= pick_o;
       pending_q    <= running_i && request_o && (pickable_o == '0);
       next_q       <= next_d;
+      boost_flag_q <= boost_i ? (boost_flag_q & ~pick_o) : '1;
       for (int p = 0; p < NumPhases; p++) begin
         if (age[p] != '1) begin
           age_q[p] <= age[p] + 1'b1;

@@ -61,6 +61,8 @@ module mrt_phase_seq_props
   logic                           obs_served_q;
   phase_mask_t                    obs_drain_wanted_q;
   phase_mask_t                    obs_in_wanted_q;
+  phase_mask_t                    obs_boost_started_q;
+  phase_mask_t                    boost_started;
 
   mrt_phase_seq #(
       .ENABLE_SHEDDING(Shedding)
@@ -165,28 +167,33 @@ module mrt_phase_seq_props
       .stage_o      (model_stage_q)
   );
 
+  // Collect the phases started by picks of the current boost episode
+  assign boost_started = obs_boost_q ? (obs_boost_started_q | start) : '0;
+
   // Keep the previous cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      obs_busy_q         <= '0;
-      obs_start_q        <= '0;
-      obs_running_q      <= 1'b0;
-      obs_boost_q        <= 1'b0;
-      obs_request_q      <= 1'b0;
-      obs_trigger_q      <= 1'b0;
-      obs_pending_q      <= 1'b0;
-      obs_served_q       <= 1'b0;
-      obs_drain_wanted_q <= '0;
-      obs_in_wanted_q    <= '0;
+      obs_busy_q          <= '0;
+      obs_start_q         <= '0;
+      obs_running_q       <= 1'b0;
+      obs_boost_q         <= 1'b0;
+      obs_request_q       <= 1'b0;
+      obs_trigger_q       <= 1'b0;
+      obs_pending_q       <= 1'b0;
+      obs_served_q        <= 1'b0;
+      obs_drain_wanted_q  <= '0;
+      obs_in_wanted_q     <= '0;
+      obs_boost_started_q <= '0;
     end else begin
-      obs_busy_q    <= busy;
-      obs_start_q   <= start;
-      obs_running_q <= rail_running;
-      obs_boost_q   <= vloop_seq_i.boost;
-      obs_request_q <= seq_out.pending || vloop_seq_i.trigger;
-      obs_trigger_q <= vloop_seq_i.trigger && rail_running;
-      obs_pending_q <= seq_out.pending && rail_running;
-      obs_served_q  <= (seq_out.pending || vloop_seq_i.trigger) && (model_pickable != '0);
+      obs_busy_q          <= busy;
+      obs_start_q         <= start;
+      obs_running_q       <= rail_running;
+      obs_boost_q         <= vloop_seq_i.boost;
+      obs_request_q       <= seq_out.pending || vloop_seq_i.trigger;
+      obs_trigger_q       <= vloop_seq_i.trigger && rail_running;
+      obs_pending_q       <= seq_out.pending && rail_running;
+      obs_served_q        <= (seq_out.pending || vloop_seq_i.trigger) && (model_pickable != '0);
+      obs_boost_started_q <= boost_started;
       for (int p = 0; p < NumPhases; p++) begin
         obs_drain_wanted_q[p] <= (seq_out.takeout[p] == TAKEOUT_DRAIN) && wanted[p];
         obs_in_wanted_q[p]    <= (seq_out.takeout[p] == TAKEOUT_IN) && wanted[p];
@@ -207,15 +214,20 @@ module mrt_phase_seq_props
       request_served : assert (!obs_served_q || ((start != '0) && !seq_out.pending));
       pick_order : assert (start == model_start_q);
       pending_flag : assert (seq_out.pending == model_pending_q);
+      boost_once :
+      assert (!obs_boost_q || ((start & obs_boost_started_q) == '0) ||
+              (obs_request_q && ((start & (start - 1'b1)) == '0)));
     end
   end
 
-  // Induction lemmas on the rotation point and the off-time gaps. They name
-  // internal registers, so a renamed one fails the proof rather than
-  // weakening it.
+  // Induction lemmas on the rotation point, the boost flags and the off-time
+  // gaps. They name internal registers, so a renamed one fails the proof
+  // rather than weakening it.
   always_comb begin
     if (rst_ni) begin
       lemma_rotation : assert (u_seq.rotation_base_q == u_pick_model.next_q);
+      lemma_boost_flag : assert (u_seq.boost_flag_q == u_pick_model.boost_flag_q);
+      lemma_boost_started : assert (u_seq.boost_flag_q == ~boost_started);
     end
   end
 
