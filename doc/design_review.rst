@@ -12,8 +12,9 @@ further cases (R11 to R15), which were fixed in the same way. Two rules were
 added after the first RTL (a bad-pulse fallback starts a background attempt,
 and PHASE_EN changes while the rail runs take the shed and add paths), and a
 review of them found R16 to R19. R20 was found when the first tests of the
-background recovery ran, and its fix changes when retries start. It has not
-had a review of its own. The table below
+background recovery ran, and its fix changes when retries start. R22 was
+found by the boost load-step tests, and its fix changes the boost pick.
+Neither has had a review of its own. The table below
 gives each failing case, its severity, the fix and the test or run that covers
 it. A case whose test is not written yet says so.
 
@@ -226,3 +227,26 @@ it. A case whose test is not written yet says so.
      - ``recov_transient_one_phase``, ``recov_transient_eight``,
        ``top_retry_drop_rail_off``, ``top_retry_drop_hiccup``, and the
        spacing check of the ``recover`` command on every background retry
+   * - R22
+     - At 300 kHz with three phases shed at 20 A, BOOST_CFG.ON at 20 mV and
+       OFF at 10 mV, the load steps from 20 A to 140 A. The error passes ON,
+       boost sets, the shed phases are added and every pickable phase is
+       started. Boost holds until the error falls below OFF, which lags the
+       inductor currents. Each phase is pickable again as soon as its pulse
+       has ended and its minimum off-time has passed, and boost starts it
+       again at once, so every phase runs back to back while boost holds.
+       Boost sets five times within 40 us, the inductor currents rise far
+       past the load, and the rail stops in a per-phase overcurrent hiccup.
+       With the step at the start of the pulse of a phase that is being shed
+       and ON at 15 mV, the summed inductor current reaches 267 A against the
+       140 A load and the rail overshoots by 63.5 mV.
+     - high
+     - Each phase has a boost flag that is set while boost is low and cleared
+       by a start picked under boost. Boost picks only the pickable phases
+       whose flag is set, so each phase gets one boost start per boost
+       episode, and later starts under the same boost come from requests in
+       rotation order.
+     - ``top_boost_step``, ``top_boost_step_shed``,
+       ``top_boost_step_shed_on40``, ``recov_shed_boost_step_in_pulse``, the
+       boost assertions in the sequencer checker, and the pick and one boost
+       start proofs of the sequencer in ``make formal``

@@ -723,9 +723,9 @@ when e < OFF and holds in between. It is cleared at any edge while
 BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets boost
 still adds its KI x e, because the freeze takes effect from the next sample.
 The soft-start hold works the other way round: the sample that releases it is
-still frozen. While boost is high the integrator is frozen,
-every shed phase is added (see Phase sequencer) and the sequencer starts every
-pickable phase without waiting for a trigger.
+still frozen. While boost is high the integrator is frozen, every shed phase
+is added, and the sequencer starts each phase once without waiting for a
+trigger (see Phase sequencer, Boost starts).
 
 Overvoltage and undervoltage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -758,9 +758,8 @@ If the request is present and a phase is pickable, the first pickable phase in
 rotation order, starting from the phase after the last one started, is
 picked. Its start strobe is registered at edge n+1 and the pending flag is
 cleared at that edge. Otherwise the pending flag takes the request. A trigger
-that arrives while the pending flag is set is merged with it. Under boost,
-every pickable phase is picked in cycle n, whether or not a request is
-present, and the last of them in rotation order sets the next rotation point.
+that arrives while the pending flag is set is merged with it. Boost changes
+the pick as given in Boost starts.
 
 In normal operation the next phase is always pickable, so the rotation is
 strict. A phase that is over its current limit is skipped and the request
@@ -770,6 +769,39 @@ passes to the next pickable phase, so no trigger is lost.
 cycle t and the phase's take-out state from edge t+1 is IN or DRAIN. While the rail is not
 running (OFF, CALIBRATE, FAULT_OFF, HICCUP_WAIT, LATCHED, or SOFTSTART with the
 stages still disabled) every ``ps_en_o`` is low.
+
+Boost starts
+~~~~~~~~~~~~
+
+On a large load step, boost starts every phase once, at the same time, and
+constant-on-time operation continues from there while boost still holds.
+Boost in cycle n is the voltage loop's boost flag in cycle n, that is the
+value registered at edge n or earlier (see Voltage loop, Boost) and shown in
+STATUS.BOOST.
+
+Each phase has a boost flag. At every edge n+1 for which boost was low in
+cycle n, the flag is set. A start picked in a cycle n in which boost is high
+clears the phase's flag at edge n+1, the edge that registers its start
+strobe. This holds for a start picked by a request as well.
+
+Under boost, in cycle n, every pickable phase whose boost flag is set is
+picked, whether or not a request is present. If at least one phase is picked
+this way, these starts serve the request of cycle n (the pending flag or a
+trigger), the pending flag is cleared at edge n+1, and the last of them in
+rotation order sets the next rotation point. If no phase is picked this way,
+the request is handled exactly as outside boost: the first pickable phase in
+rotation order is picked, or the pending flag takes the request.
+
+The rest of boost is unchanged. Every shed phase is added, the integrator is
+frozen and no phase is shed while boost is high.
+
+As an example, take eight phases at 300 kHz. Boost is first high in cycle n,
+phase 2 is in its pulse and the other seven are pickable. Those seven are
+picked in cycle n and their start strobes are registered at edge n+1. Phase 2
+is picked by boost in the first later cycle of the same boost in which it is
+pickable. A phase whose pulse ends while boost still holds gets its next
+start from a request, in rotation order, as outside boost. Its flag is set
+again only after a cycle with boost low.
 
 Take-out states
 ~~~~~~~~~~~~~~~
@@ -896,6 +928,10 @@ Requests that meet on one phase are resolved as follows:
    * - Take-out and a pick of the same phase
      - The phase is not picked. A start strobe already registered, at edge t
        or earlier, is drained.
+   * - Take-out and a boost pick of the same phase
+     - The phase is not picked and keeps its boost flag. If it returns to IN
+       while the same boost holds, it gets its boost start once it is
+       pickable.
    * - Set bit or add, and the pulse-done of a draining phase
      - The phase returns to IN with no strobe and no recalibration.
    * - Return and the end of recalibration
