@@ -775,7 +775,7 @@ Boost starts
 
 On a large load step, boost starts every phase once, at the same time, and
 constant-on-time operation continues from there while boost still holds.
-Boost in cycle n is the voltage loop's boost flag in cycle n, that is the
+Boost in cycle n is the voltage loop's boost state in cycle n, that is the
 value registered at edge n or earlier (see Voltage loop, Boost) and shown in
 STATUS.BOOST.
 
@@ -792,16 +792,16 @@ rotation order sets the next rotation point. If no phase is picked this way,
 the request is handled exactly as outside boost: the first pickable phase in
 rotation order is picked, or the pending flag takes the request.
 
-The rest of boost is unchanged. Every shed phase is added, the integrator is
-frozen and no phase is shed while boost is high.
+While boost is high, every shed phase is also added, the integrator is
+frozen and no phase is shed.
 
 As an example, take eight phases at 300 kHz. Boost is first high in cycle n,
 phase 2 is in its pulse and the other seven are pickable. Those seven are
 picked in cycle n and their start strobes are registered at edge n+1. Phase 2
 is picked by boost in the first later cycle of the same boost in which it is
-pickable. A phase whose pulse ends while boost still holds gets its next
-start from a request, in rotation order, as outside boost. Its flag is set
-again only after a cycle with boost low.
+pickable. A phase that has had its boost start gets any further start under
+the same boost from a request, in rotation order, as outside boost. Its flag
+is set again only after a cycle with boost low.
 
 Take-out states
 ~~~~~~~~~~~~~~~
