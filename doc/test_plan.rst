@@ -282,6 +282,11 @@ made, so the table lists no figure for it.
      - ``boost_entry``, ``boost_exit``
      - ``top_boost_step``, ``top_boost_step_shed``,
        ``recov_shed_boost_step_in_pulse``
+   * - A phase that already had its boost start pickable again under the same
+       boost, and held back by its boost flag
+     - ``boost_flag_blocks_pick``
+     - ``top_boost_step``, ``top_boost_step_shed_on40``,
+       ``recov_shed_boost_step_in_pulse``
    * - Minimum off-time holding a start while a request waits
      - ``min_off_holds_start``
      - ``top_step_600k``, ``top_step_shed``
