@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <iostream>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -252,42 +253,60 @@ void hysteresis_check(Session& session, const BoostWatch& watch, const std::vect
                          misses);
 }
 
-// Under boost a phase is started as soon as it is pickable: the pick in cycle
-// n starts the pulse at edge n + 2, and n is the first cycle under boost with
-// the stage enabled and at least max(MIN_OFF, 4) - 2 cycles after the edge D
-// that registered the phase's last pulse-done
-void starts_check(Session& session, const BoostWatch& watch, uint64_t entry, uint64_t exit, uint32_t min_off) {
+// Boost intervals after the step, each as its first and last cycle under boost
+std::vector<std::pair<uint64_t, uint64_t>> episodes_after(const BoostWatch& watch, uint64_t step_edge, uint64_t last) {
+  std::vector<std::pair<uint64_t, uint64_t>> episodes;
+  for (const auto& change : watch.changes()) {
+    if (change.edge < step_edge) continue;
+    if (change.high) episodes.push_back({change.edge, last});
+    if (!change.high && !episodes.empty() && episodes.back().second == last) episodes.back().second = change.edge - 1;
+  }
+  return episodes;
+}
+
+// Each boost interval starts every phase once, as soon as it is pickable: the
+// pick in cycle n starts the pulse at edge n + 2, and n is the first cycle of
+// the interval with the stage enabled and at least max(MIN_OFF, 4) - 2 cycles
+// after the edge D that registered the phase's last pulse-done
+void starts_check(Session& session, const BoostWatch& watch, uint64_t entry, uint64_t exit, uint32_t min_off,
+                  uint64_t step_edge) {
   Bench& bench = session.bench();
   if (entry == 0 || exit == 0) {
     session.report().fail("starts under boost", "no boost interval after the step");
     return;
   }
   const uint64_t spacing = std::max<uint64_t>(min_off, 4);
+  const uint64_t last_edge = bench.edge();
   const auto& pulses = bench.pulses().pulses();
+  const auto episodes = episodes_after(watch, step_edge, last_edge);
   std::vector<std::string> misses;
   int slots = 0;
   int served = 0;
-  for (int phase = 0; phase < session.enabled_phases(); ++phase) {
-    std::vector<const PulseRecord*> own;
-    for (const auto& pulse : pulses) {
-      if (pulse.phase == phase) own.push_back(&pulse);
-    }
-    for (size_t index = 0; index < own.size(); ++index) {
-      const PulseRecord* last = own[index];
-      if (last->start_edge > exit + 2) break;
-      if (!last->done_known) continue;
-      const uint64_t free = watch.enabled_from(phase, std::max(last->done_edge + spacing - 2, entry));
-      if (free == 0 || free >= exit || !watch.level_at(free)) continue;
+  for (size_t episode = 0; episode < episodes.size(); ++episode) {
+    const uint64_t on = episodes[episode].first;
+    const uint64_t off = episodes[episode].second;
+    for (int phase = 0; phase < session.enabled_phases(); ++phase) {
+      // Last pulse picked before the interval, and the first picked in it
+      const PulseRecord* before = nullptr;
+      const PulseRecord* first = nullptr;
+      for (const auto& pulse : pulses) {
+        if (pulse.phase != phase) continue;
+        if (pulse.start_edge < on + 2) before = &pulse;
+        if (pulse.start_edge >= on + 2 && first == nullptr) first = &pulse;
+      }
+      if (before != nullptr && !before->done_known) continue;
+      const uint64_t ready = before != nullptr ? std::max(before->done_edge + spacing - 2, on) : on;
+      const uint64_t free = watch.enabled_from(phase, ready);
+      if (free == 0 || free > off || free + 2 > last_edge) continue;
       const uint64_t due = free + 2;
-      const PulseRecord* next = index + 1 < own.size() ? own[index + 1] : nullptr;
-      if (next != nullptr && next->start_edge < entry) continue;
       ++slots;
-      if (next != nullptr && next->start_edge <= due) {
+      if (first != nullptr && first->start_edge <= due) {
         ++served;
       } else {
-        misses.push_back(format("phase %d free from edge %llu under boost, %s", phase, static_cast<unsigned long long>(due),
-                                next ? format("started at edge %llu", static_cast<unsigned long long>(next->start_edge)).c_str()
-                                     : "never started again"));
+        misses.push_back(format("phase %d free from edge %llu in boost interval %zu, %s", phase,
+                                static_cast<unsigned long long>(due), episode + 1,
+                                first ? format("started at edge %llu", static_cast<unsigned long long>(first->start_edge)).c_str()
+                                      : "never started again"));
       }
     }
   }
@@ -305,10 +324,91 @@ void starts_check(Session& session, const BoostWatch& watch, uint64_t entry, uin
   if (slots == 0) misses.push_back("no phase became free while boost was set");
   if (overlap < 2) misses.push_back("no two on-times overlapped under boost");
   session.report().check("starts under boost", misses.empty(),
-                         format("%d of %d free phases started at once from edge %llu to %llu (max(MIN_OFF, 4) = %llu), "
-                                "up to %d on-times at once",
-                                served, slots, static_cast<unsigned long long>(entry), static_cast<unsigned long long>(exit),
+                         format("%d of %d first boost starts on time in %zu boost intervals from edge %llu "
+                                "(max(MIN_OFF, 4) = %llu), up to %d on-times at once",
+                                served, slots, episodes.size(), static_cast<unsigned long long>(entry),
                                 static_cast<unsigned long long>(spacing), overlap),
+                         misses);
+}
+
+// A phase started again in the same boost interval must be a request pick: the
+// only start of its cycle, and the first phase in rotation order after the
+// last one started that is free in the pick cycle
+void once_check(Session& session, const BoostWatch& watch, uint32_t min_off, uint64_t step_edge) {
+  Bench& bench = session.bench();
+  const uint64_t spacing = std::max<uint64_t>(min_off, 4);
+  const auto& pulses = bench.pulses().pulses();
+  const auto episodes = episodes_after(watch, step_edge, bench.edge());
+
+  // Starts grouped by edge, in edge order
+  std::map<uint64_t, uint32_t> starts;
+  for (const auto& pulse : pulses) starts[pulse.start_edge] |= 1u << pulse.phase;
+
+  // Free in pick cycle n, as the bench sees it; unknown counts as not free
+  auto free_in = [&](int phase, uint64_t cycle) {
+    if (!bit(watch.stages_at(cycle), phase)) return false;
+    const PulseRecord* last = nullptr;
+    for (const auto& pulse : pulses) {
+      if (pulse.phase == phase && pulse.start_edge <= cycle + 1) last = &pulse;
+    }
+    if (last == nullptr) return true;
+    if (!last->done_known || last->start_edge == cycle + 1) return false;
+    return cycle + 2 >= last->done_edge + spacing;
+  };
+
+  std::vector<std::string> misses;
+  int repeats = 0;
+  int boost_starts = 0;
+  int rotation = kNumPhases - 1;
+  for (const auto& [edge, phases] : starts) {
+    const uint64_t cycle = edge - 2;
+    const std::pair<uint64_t, uint64_t>* episode = nullptr;
+    for (const auto& interval : episodes) {
+      if (cycle >= interval.first && cycle <= interval.second) episode = &interval;
+    }
+
+    // Phases already started in this interval
+    uint32_t again = 0;
+    if (episode != nullptr) {
+      boost_starts += __builtin_popcount(phases);
+      for (const auto& [earlier, earlier_phases] : starts) {
+        if (earlier >= edge) break;
+        if (earlier >= episode->first + 2) again |= earlier_phases & phases;
+      }
+    }
+    for (int phase = 0; phase < kNumPhases && again != 0; ++phase) {
+      if (!bit(again, phase)) continue;
+      ++repeats;
+      if (phases != (1u << phase)) {
+        misses.push_back(format("phase %d started again at edge %llu in one boost interval, together with %02x", phase,
+                                static_cast<unsigned long long>(edge), phases & ~(1u << phase)));
+        continue;
+      }
+      for (int offset = 1; offset < kNumPhases; ++offset) {
+        const int other = (rotation + offset) % kNumPhases;
+        if (other == phase) break;
+        if (other < session.enabled_phases() && free_in(other, cycle)) {
+          misses.push_back(format("phase %d started again at edge %llu in one boost interval, passing over free phase %d "
+                                  "after phase %d",
+                                  phase, static_cast<unsigned long long>(edge), other, rotation));
+          break;
+        }
+      }
+    }
+
+    // Last start in rotation order sets the rotation point
+    int last = rotation;
+    for (int offset = 1; offset <= kNumPhases; ++offset) {
+      const int phase = (rotation + offset) % kNumPhases;
+      if (bit(phases, phase)) last = phase;
+    }
+    rotation = last;
+  }
+  if (boost_starts == 0) misses.push_back("no start was picked under boost");
+  session.report().check("one boost start per phase", misses.empty(),
+                         format("%d starts picked under boost in %zu boost intervals, %d of them repeats, each a "
+                                "request pick",
+                                boost_starts, episodes.size(), repeats),
                          misses);
 }
 
@@ -404,7 +504,9 @@ int run_boost(const SimOptions& options) {
   hysteresis_check(session, watch, run.reads, on, off, at, entry, exit);
   uint32_t pulse_config = 0;
   session.read("PULSE_CFG", pulse_config);
-  starts_check(session, watch, entry, exit, session.field_of("PULSE_CFG", "MIN_OFF", pulse_config));
+  const uint32_t min_off = session.field_of("PULSE_CFG", "MIN_OFF", pulse_config);
+  starts_check(session, watch, entry, exit, min_off, at / kClockPeriodPs);
+  once_check(session, watch, min_off, at / kClockPeriodPs);
   if (shedding) add_check(session, run.stages_before, entry);
   report.check("undershoot with boost", undershoot <= plain_undershoot,
                format("%.2f mV with boost, %.2f mV without (reference %.4f V)", undershoot * 1e3, plain_undershoot * 1e3,
