@@ -747,6 +747,7 @@ void Model::sequence(uint64_t edge, bool trigger) {
 
   // Flagged phases under boost, else the rotation from the phase after the last start
   const Pick pick = picker_.pick({pickable, request, boost});
+  if (boost && request) boost_requests_.insert(cycle);
   const uint32_t picks = pick.phases;
 
   // Against the starts that the ports show two edges later

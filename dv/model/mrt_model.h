@@ -67,6 +67,9 @@ class ReferenceModel : public PortObserver {
   virtual uint64_t pulses_scored() const = 0;
   virtual int max_sample_latency() const = 0;
   virtual uint64_t latency_events() const = 0;
+
+  // Whether a cycle under boost had a request, the pending flag or a trigger
+  virtual bool boost_request(uint64_t cycle) const = 0;
 };
 
 std::unique_ptr<ReferenceModel> make_reference_model(const ModelOptions& options);

@@ -71,6 +71,7 @@ class Model : public ReferenceModel {
   uint64_t pulses_scored() const override { return pulses_scored_; }
   int max_sample_latency() const override { return max_latency_; }
   uint64_t latency_events() const override { return checks_.sample_latency.scored(); }
+  bool boost_request(uint64_t cycle) const override { return boost_requests_.count(cycle) != 0; }
 
  private:
   // Checks
@@ -243,6 +244,7 @@ class Model : public ReferenceModel {
   LoopModel loop_;
   bool pending_ = false;
   PhasePicker picker_;
+  std::set<uint64_t> boost_requests_;
   uint32_t last_picks_ = 0;
   std::deque<bool> trigger_history_;
   void sequence(uint64_t edge, bool trigger);

@@ -332,8 +332,9 @@ void starts_check(Session& session, const BoostWatch& watch, uint64_t entry, uin
 }
 
 // A phase started again in the same boost interval must be a request pick: the
-// only start of its cycle, and the first phase in rotation order after the
-// last one started that is free in the pick cycle
+// only start of its cycle, with a request in the pick cycle as the reference
+// model has it, and the first phase in rotation order after the last one
+// started that is free in the pick cycle
 void once_check(Session& session, const BoostWatch& watch, uint32_t min_off, uint64_t step_edge) {
   Bench& bench = session.bench();
   const uint64_t spacing = std::max<uint64_t>(min_off, 4);
@@ -357,6 +358,8 @@ void once_check(Session& session, const BoostWatch& watch, uint32_t min_off, uin
   };
 
   std::vector<std::string> misses;
+  const auto& request_in = session.model().boost_request;
+  if (!request_in) misses.push_back("no reference model to give the requests under boost");
   int repeats = 0;
   int boost_starts = 0;
   int rotation = kNumPhases - 1;
@@ -382,6 +385,11 @@ void once_check(Session& session, const BoostWatch& watch, uint32_t min_off, uin
       if (phases != (1u << phase)) {
         misses.push_back(format("phase %d started again at edge %llu in one boost interval, together with %02x", phase,
                                 static_cast<unsigned long long>(edge), phases & ~(1u << phase)));
+        continue;
+      }
+      if (request_in && !request_in(cycle)) {
+        misses.push_back(format("phase %d started again at edge %llu in one boost interval, with no request in cycle %llu",
+                                phase, static_cast<unsigned long long>(edge), static_cast<unsigned long long>(cycle)));
         continue;
       }
       for (int offset = 1; offset < kNumPhases; ++offset) {

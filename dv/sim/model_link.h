@@ -22,6 +22,9 @@ struct ModelLink {
 
   // Largest error-sample-to-PWM latency in cycles, and how many triggers were scored
   std::function<std::pair<int, uint64_t>()> latency;
+
+  // Whether the model saw a request in a cycle under boost
+  std::function<bool(uint64_t)> boost_request;
   std::string reason;
 };
 

@@ -116,6 +116,7 @@ class Session {
   uint32_t share_clamp() const { return share_clamp_; }
   double window_v() const;
   int enabled_phases() const { return options_.phases; }
+  const ModelLink& model() const { return model_; }
   uint32_t phase_mask() const { return (1u << options_.phases) - 1u; }
 
   // BASE_TON as the specification computes it, from the same inputs
