@@ -149,12 +149,12 @@ because the feature or the test is not built yet.
        ``top_shed_addback_windows_seed2``
      - written
    * - Boost through a real load step: STATUS.BOOST against the boost of the
-       error samples, its hysteresis, every pickable phase started at once,
+       error samples, its hysteresis, each phase started once per boost
+       interval as soon as it is pickable and only on request after that,
        every shed phase added, and an undershoot no worse than without boost
-     - ``top_boost_step``, ``top_boost_step_shed``,
+     - ``top_boost_step``, ``top_boost_step_held``, ``top_boost_step_shed``,
        ``top_boost_step_shed_on40``
-     - written, the last fails with a phase overcurrent hiccup (a known
-       issue)
+     - written
    * - A shed inside one pulse with boost from a real load step in the same
        pulse
      - ``recov_shed_boost_step_in_pulse``
@@ -280,6 +280,11 @@ made, so the table lists no figure for it.
      - ``top_shed_addback_windows``, ``top_shed_addback_windows_seed2``
    * - Boost entry and exit
      - ``boost_entry``, ``boost_exit``
+     - ``top_boost_step``, ``top_boost_step_shed``,
+       ``recov_shed_boost_step_in_pulse``
+   * - A pickable phase held back under boost because its boost start is
+       spent
+     - ``boost_flag_blocks_pick``
      - ``top_boost_step``, ``top_boost_step_shed``,
        ``recov_shed_boost_step_in_pulse``
    * - Minimum off-time holding a start while a request waits

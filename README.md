@@ -136,7 +136,7 @@ with it. The targets are the requirements' figures.
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, 40.61 mV with and without at 300 kHz, with boost held for 0.36 us and 0.28 us | | `make test` (`top_boost_step`, `top_boost_step_shed`) |
+| Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV and 20 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, with boost held for 0.40 us, or 8.0 us with OFF at 5 mV; 40.61 mV with and without at 300 kHz, held for 0.28 us and 0.32 us, and 27.1 mV overshoot | | `make test` (`top_boost_step`, `top_boost_step_held`, `top_boost_step_shed`, `top_boost_step_shed_on40`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger and take-out proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
@@ -158,23 +158,22 @@ BOOST_CFG in the boost row.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
-- `recov_shed_boost_in_pulse` fails its rail window by about 60 mV. The test
-  forces boost by setting BOOST_CFG.ON to 0 at 300 kHz, which starts every
-  pickable phase at once. Its take-out checks pass, and the same stimulus
-  without the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV.
+- `recov_shed_boost_in_pulse` fails its rail window by 59.7 mV above the
+  reference. The test forces boost by setting BOOST_CFG.ON to 0 at 300 kHz
+  for about 20 cycles, which starts every pickable phase at once. The boost
+  is shorter than one pulse, so starting each phase once per boost changes
+  nothing here. Its take-out checks pass, and the same stimulus without the
+  boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV.
 - `recov_shed_boost_step_in_pulse` places a real 120 A load step at the start
   of phase 7's pulse at 300 kHz, so that boost starts inside the pulse in
   which the shed lands. The shed is cancelled as it must be, but the rail
-  leaves the 20 mV window by 19.3 mV below and 43.5 mV above. The step
-  alone gives 36 mV across the ESR, and with boost disabled the rail still
-  falls 39.3 mV, so the window cannot be held for this step. The overshoot
-  comes from boost running every phase back to back, and with ON at 15 mV
-  boost sets 92 times in the 300 us after the step.
-- `top_boost_step_shed_on40` fails. With BOOST_CFG.ON at 20 mV and OFF at
-  10 mV at 300 kHz with shedding on, boost sets five times after the 20 A to
-  140 A step and a phase overcurrent hiccup follows. The design follows the
-  specified boost in every read and every start, so these thresholds are too
-  low for this plant. `top_boost_step_shed` passes with 30 mV and 15 mV.
+  falls 39.3 mV and then rises 41.7 mV above the reference. The step alone
+  gives 36 mV across the ESR, and with boost disabled the rail still falls
+  39.3 mV, so the window cannot be held for this step. With ON at 15 mV and
+  OFF at 7.5 mV the rail then settles into a cycle of about 3.2 us, from
+  19.4 mV below to 22.9 mV above the reference, in which every dip sets boost
+  again and boost starts every phase at once. It lasts to the end of the run,
+  300 us after the step.
 - The default BOOST_CFG.ON of 50 mV is not crossed by the 20 A to 140 A
   steps, which fall 39.3 mV at 600 kHz and 40.6 mV at 300 kHz. The boost
   tests lower ON for that reason, and boost never made the undershoot
