@@ -246,7 +246,8 @@ it. A case whose test is not written yet says so.
        whose flag is set, so each phase gets one boost start per boost
        episode, and later starts under the same boost come from requests in
        rotation order.
-     - ``top_boost_step``, ``top_boost_step_shed``,
-       ``top_boost_step_shed_on40``, ``recov_shed_boost_step_in_pulse``, the
-       boost assertions in the sequencer checker, and the pick and one boost
-       start proofs of the sequencer in ``make formal``
+     - ``top_boost_step``, ``top_boost_step_held``, ``top_boost_step_shed``,
+       ``top_boost_step_shed_on40``, ``recov_shed_boost_step_in_pulse`` (its
+       rail check is a known issue, 39.3 mV below and 41.7 mV above the
+       reference), the boost assertions in the sequencer checker, and the
+       pick and one boost start proofs of the sequencer in ``make formal``
