@@ -251,7 +251,7 @@ module mrt_phase_seq
   logic rotation_en;
   assign rotation_en = boost_pick_any || (request && pick_any);
 
-  // Rearm the boost flags while boost is low
+  // Set the boost flags while boost is low and clear them on starts under boost
   logic        boost_flag_en;
   phase_mask_t boost_flag_d;
   assign boost_flag_en = !vloop_seq_i.boost || (|start_d);
