@@ -285,8 +285,8 @@ made, so the table lists no figure for it.
    * - A pickable phase held back under boost because its boost start is
        spent
      - ``boost_flag_blocks_pick``
-     - ``top_boost_step``, ``top_boost_step_shed``,
-       ``recov_shed_boost_step_in_pulse``
+     - ``top_boost_step``, ``top_boost_step_held``,
+       ``top_boost_step_shed_on40``, ``recov_shed_boost_step_in_pulse``
    * - Minimum off-time holding a start while a request waits
      - ``min_off_holds_start``
      - ``top_step_600k``, ``top_step_shed``
