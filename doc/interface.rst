@@ -535,8 +535,9 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RO
      - ACTIVE (7:0), FINE (15:8), READY (23:16), CALIBRATING (31:24)
      - 0, 0, 0xFF, 0
-     - ACTIVE is IN or DRAIN. READY is each phase line's ready flag (see
-       Trim hand-off), high from reset because an idle line is ready
+     - ACTIVE is ``ps_en_o``: IN or DRAIN while the rail runs, 0 otherwise.
+       READY is each phase line's ready flag (see Trim hand-off), high from
+       reset because an idle line is ready
    * - 0x1C0 + 4n
      - TEL_PHASE[n]
      - RO
@@ -740,8 +741,9 @@ Phase sequencer
 ---------------
 
 Each phase has a take-out state that decides whether it gets starts and
-whether its power stage is enabled. A phase in IN or DRAIN is *in rotation*
-and is shown as active (``PHASE_STATE.ACTIVE``). A phase is *wanted* in cycle
+whether its power stage is enabled. A phase in IN or DRAIN is *in rotation*,
+and while the rail runs it is shown as active (``PHASE_STATE.ACTIVE``, which
+follows ``ps_en_o``). A phase is *wanted* in cycle
 t when its live PHASE_EN bit is set and shedding has not marked it (see Add
 and shed). A phase is *pickable* in cycle n when:
 

@@ -866,8 +866,9 @@ int scenario_drain_stop(Session& session) {
   const uint32_t active = session.field_of("PHASE_STATE", "ACTIVE", state);
   const uint32_t calibrating = session.field_of("PHASE_STATE", "CALIBRATING", state);
   const uint32_t rail_state = read_field(session, "STATUS", "RAIL_STATE");
-  // ACTIVE resets to 0 with every phase in IN, so it is not judged while the rail is off
+  // ACTIVE follows the stage enables, so it reads 0 while the rail is off
   std::vector<std::string> off_misses;
+  if (active != 0) off_misses.push_back(format("PHASE_STATE.ACTIVE 0x%02x with the rail off, expected 0", active));
   const uint32_t stopped_state = shutdown ? 4 : 0;
   if (rail_state != stopped_state) {
     off_misses.push_back(format("STATUS.RAIL_STATE %u, expected %u (%s)", rail_state, stopped_state,

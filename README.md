@@ -181,11 +181,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   tests lower ON for that reason, and boost never made the undershoot
   smaller, because the lowest point comes before the first error sample
   that sets it reaches the sequencer.
-- PHASE_STATE.ACTIVE reads 0 while the rail is off, although the phases that
-  are still wanted stay in IN. The specification defines ACTIVE as IN or
-  DRAIN but gives it a reset value of 0 with every phase in IN, so
-  `top_takeout_drain_rail_off` judges ACTIVE only once the rail regulates
-  again.
 - A held background retry is dropped when the rail enters OFF or LATCHED.
   The phase then stays coarse-only until its line next passes, which the
   startup calibration of the next start from OFF gives it. A hiccup or a
