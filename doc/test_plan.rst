@@ -91,7 +91,8 @@ because the feature or the test is not built yet.
      - written
    * - Add-back during a coarse-only phase's attempt, which continues and passes
      - ``top_addback_recovery``, ``recov_addback_coarse`` (PHASE_EN cleared
-       and set); a shed and an add is planned
+       and set), ``top_shed_retry_addback`` (shed, and added back by a load
+       step)
      - written
    * - Phase taken out by PHASE_EN receives the tracking deltas
      - ``top_drift_phase_out``, ``recov_drift_phase_en``
@@ -257,10 +258,9 @@ check. It writes the table of points and hits to
 ``make coverage TESTS='a b'``, but the targets can only be reached with every
 test.
 
-The last column names the tests that hit each point when they were run with
-coverage one by one. A point marked waived has no test yet, and its waiver
-says what that test must do. The full ``make coverage`` run has not been
-made, so the table lists no figure for it.
+The last column names tests that hit each point, read from their own
+coverage data. The full ``make coverage`` run hits every one of the 112
+points, and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +292,8 @@ made, so the table lists no figure for it.
        ``phase_line_ring_stopped``, ``phase_line_meas_glitch``,
        ``phase_line_sar_rail``
      - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``,
-       ``top_ring_stop_mid_sar``, ``top_shed_retry_addback`` (a known issue,
-       for the glitch), ``top_cal_sar_rail_slow`` and
+       ``top_ring_stop_mid_sar``, ``top_shed_retry_addback`` (for the
+       glitch), ``top_cal_sar_rail_slow`` and
        ``top_cal_sar_rail_fast`` (``phase_line_sar_rail``)
    * - Line causes on the replica
      - ``replica_meas_glitch``, ``replica_ring_runaway``,
@@ -319,7 +319,8 @@ made, so the table lists no figure for it.
      - ``top_fault_glitch_persistent``
    * - Replica step down and up
      - ``replica_step_down``, ``replica_step_up``
-     - ``top_drift_25_105``, ``top_drift_vid_ramp``; the step up is waived
+     - ``top_drift_25_105``, ``top_drift_vid_ramp``, and ``tb_cal_replica_ramp``
+       for the step up
    * - Delta applied to a phase in and out of rotation
      - ``delta_in_rotation``, ``delta_out_of_rotation``
      - ``top_drift_25_105``, ``top_shed_held_drift``
@@ -385,4 +386,4 @@ made, so the table lists no figure for it.
      - ``top_apb_unmapped``, ``top_regs_all``
    * - Full and dropping cause log
      - ``log_full``, ``log_drop``
-     - waived
+     - ``top_coarse_600k``

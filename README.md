@@ -139,9 +139,9 @@ with it. The targets are the requirements' figures.
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV and 20 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, with boost held for 0.40 us, or 8.0 us with OFF at 5 mV; 40.61 mV with and without at 300 kHz, held for 0.28 us and 0.32 us, and 27.1 mV overshoot | | `make test` (`top_boost_step`, `top_boost_step_held`, `top_boost_step_shed`, `top_boost_step_shed_on40`) |
-| SAR, trim hand-off, cause log, pulse, pending trigger and take-out proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
-| Line and branch coverage of the RTL | 96.2 % of lines, 96.0 % of branches over 144 tests, no exclusion | 90 % | `make coverage` |
-| Test plan cover points | 89 of 111 hit over every test; the other 22 waived in `dv/tests/cover_waivers.txt`, each with the test it still needs | every point hit or waived with a reason | `make coverage` |
+| SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
+| Line and branch coverage of the RTL | 96.4 % of lines, 96.6 % of branches over 181 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
+| Test plan cover points | 112 of 112 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,686 cells, 6,762 um2; worst slack before layout +206 ps on the core clock, +1,659 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +149 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +168.8 ps (BC), worst hold slack +54.3 ps (WC) and +16.5 ps (BC); 48,608 cells without fill, 7,242 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
