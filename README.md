@@ -143,6 +143,7 @@ with it. The targets are the requirements' figures.
 | Line and branch coverage of the RTL | 96.4 % of lines, 96.6 % of branches over 181 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 112 of 112 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
+| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone | 31 min 54 s on this machine's 8 cores, with every check passed | about 30 min | `.ci/run` |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,686 cells, 6,762 um2; worst slack before layout +206 ps on the core clock, +1,659 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +149 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +168.8 ps (BC), worst hold slack +54.3 ps (WC) and +16.5 ps (BC); 48,608 cells without fill, 7,242 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
