@@ -176,10 +176,8 @@ GATE_DIR := $(MRT_BUILD_ROOT)/gate
 POPPY ?= poppy
 CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
-GATE_SIM_SOURCES := $(addprefix $(CURDIR)/dv/sim/, \
-  main.cpp sim_options.cpp delay_line.cpp buck_plant.cpp samplers.cpp apb_master.cpp reg_map.cpp \
-  monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
-  commands_recover.cpp commands_corner.cpp model_link.cpp dut_verilated.cpp) \
+# Every harness source but the stand-ins for a build without RTL or model
+GATE_SIM_SOURCES := $(filter-out %/dut_none.cpp %/model_none.cpp,$(sort $(wildcard $(CURDIR)/dv/sim/*.cpp))) \
   $(addprefix $(CURDIR)/,$(shell grep -L 'int main' dv/model/*.cpp))
 GATE_TEST_NAMES := top_coarse_600k top_rand_init
 GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
