@@ -41,6 +41,13 @@ module mrt_cal_chk
   logic                       chk_off_q;
   logic                       chk_latched_q;
   logic                       chk_halt_entry;
+  logic                       chk_leave_off;
+  logic                       chk_edge;
+  logic                       chk_calibrate_prev_q;
+  logic       [ NumLines-1:0] chk_fail_at_once_q;
+  logic       [ NumLines-1:0] chk_fail_off_q;
+  logic       [ NumLines-1:0] chk_failed;
+  logic       [ NumLines-1:0] chk_drop;
   logic                       chk_fault_state;
   logic       [ NumLines-1:0] chk_held_q;
   logic       [ NumLines-1:0] chk_seen_q;
@@ -168,36 +175,54 @@ module mrt_cal_chk
 
     abort_ends_attempt :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cal_fault_o.aborted[line] |-> ((chk_fell[line] && (line < NumPhases)) ||
-        (chk_halt_entry && (chk_held_q[line] || fault_cal_i.retry[line]))))
+        cal_fault_o.aborted[line] |-> ((chk_fell[line] && (line < NumPhases)) || chk_drop[line]))
     else $error("line %0d: abort outside an attempt or a held retry", line);
   end
 
   // Follow each retry from its answer to its launch
-  // Outside CALIBRATE the attempt starts at the second window start after the
-  // answer, FAULT_OFF and HICCUP_WAIT included, and the rail entering OFF or
-  // LATCHED drops it.
+  // The rail state in the cycle before the registered result decides the rule.
+  // A failure in CALIBRATE retries at once, any other is held to the second
+  // window start after the answer. Entering OFF or LATCHED, leaving OFF, an
+  // answer in LATCHED and an answer across an OFF boundary drop the retry.
   assign chk_calibrate = (fault_ctrl_i.rail_state == RAIL_CALIBRATE);
   assign chk_halt_entry = ((fault_ctrl_i.rail_state == RAIL_OFF) && !chk_off_q) ||
       ((fault_ctrl_i.rail_state == RAIL_LATCHED) && !chk_latched_q);
+  assign chk_leave_off = (fault_ctrl_i.rail_state != RAIL_OFF) && chk_off_q;
+  assign chk_edge = chk_halt_entry || chk_leave_off;
   assign chk_fault_state = (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) ||
       (fault_ctrl_i.rail_state == RAIL_HICCUP_WAIT);
-  assign chk_due = chk_held_q & {NumLines{!chk_halt_entry}} &
-      ({NumLines{chk_calibrate}} | ({NumLines{window_start}} & chk_seen_q));
+
+  for (genvar line = 0; line < NumLines; line++) begin : g_drop
+    assign chk_failed[line] = cal_fault_o.result_valid[line] &&
+        (cal_fault_o.result_cause[line] != CAUSE_NONE);
+    assign chk_drop[line] = (chk_edge && (chk_held_q[line] || fault_cal_i.retry[line])) ||
+        (fault_cal_i.retry[line] && ((fault_ctrl_i.rail_state == RAIL_LATCHED) ||
+        (chk_fail_off_q[line] != (fault_ctrl_i.rail_state == RAIL_OFF))));
+  end
+
+  assign chk_due = chk_held_q & {NumLines{!chk_edge && window_start}} & chk_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chk_off_q     <= 1'b1;
-      chk_latched_q <= 1'b0;
-      chk_held_q    <= '0;
-      chk_seen_q    <= '0;
+      chk_off_q            <= 1'b1;
+      chk_latched_q        <= 1'b0;
+      chk_calibrate_prev_q <= 1'b0;
+      chk_fail_at_once_q   <= '0;
+      chk_fail_off_q       <= '0;
+      chk_held_q           <= '0;
+      chk_seen_q           <= '0;
     end else begin
-      chk_off_q     <= (fault_ctrl_i.rail_state == RAIL_OFF);
-      chk_latched_q <= (fault_ctrl_i.rail_state == RAIL_LATCHED);
+      chk_off_q            <= (fault_ctrl_i.rail_state == RAIL_OFF);
+      chk_latched_q        <= (fault_ctrl_i.rail_state == RAIL_LATCHED);
+      chk_calibrate_prev_q <= chk_calibrate;
       for (int line = 0; line < NumLines; line++) begin
-        if (chk_halt_entry || chk_due[line]) begin
+        if (chk_failed[line]) begin
+          chk_fail_at_once_q[line] <= chk_calibrate_prev_q;
+          chk_fail_off_q[line]     <= chk_off_q;
+        end
+        if (chk_drop[line] || chk_due[line]) begin
           chk_held_q[line] <= 1'b0;
-        end else if (fault_cal_i.retry[line] && !chk_calibrate) begin
+        end else if (fault_cal_i.retry[line] && !chk_fail_at_once_q[line]) begin
           chk_held_q[line] <= 1'b1;
           chk_seen_q[line] <= 1'b0;
         end else if (chk_held_q[line] && window_start) begin
@@ -208,14 +233,16 @@ module mrt_cal_chk
   end
 
   for (genvar line = 0; line < NumLines; line++) begin : g_retry
-    retry_at_once_in_calibrate :
+    retry_at_once_after_calibrate :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (fault_cal_i.retry[line] && chk_calibrate) |=> cal_status_o.busy[line])
-    else $error("line %0d: retry in CALIBRATE did not start at once", line);
+        (fault_cal_i.retry[line] && chk_fail_at_once_q[line] && !chk_drop[line]) |=>
+        cal_status_o.busy[line])
+    else $error("line %0d: retry of a failure in CALIBRATE did not start at once", line);
 
     retry_held_not_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ((chk_held_q[line] && !chk_due[line]) || (fault_cal_i.retry[line] && !chk_calibrate)) |=>
+        ((chk_held_q[line] && !chk_due[line]) ||
+        (fault_cal_i.retry[line] && (!chk_fail_at_once_q[line] || chk_drop[line]))) |=>
         !cal_status_o.busy[line])
     else $error("line %0d: held retry started before its second window start", line);
 
@@ -226,9 +253,8 @@ module mrt_cal_chk
 
     retry_dropped_at_halt :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (chk_halt_entry && (chk_held_q[line] || fault_cal_i.retry[line])) |->
-        cal_fault_o.aborted[line])
-    else $error("line %0d: held retry not dropped when the rail stopped", line);
+        chk_drop[line] |-> cal_fault_o.aborted[line])
+    else $error("line %0d: retry not dropped across OFF or in LATCHED", line);
 
     retry_kept_in_fault_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -236,8 +262,17 @@ module mrt_cal_chk
         !cal_fault_o.aborted[line])
     else $error("line %0d: held retry dropped in FAULT_OFF or HICCUP_WAIT", line);
 
+    waiting_until_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (chk_failed[line] || chk_held_q[line]) |-> cal_status_o.waiting[line])
+    else $error("line %0d: failed attempt or held retry not shown as waiting", line);
+
     retry_cover_held :
     cover property (@(posedge clk_i) disable iff (!rst_ni) chk_due[line] && !chk_calibrate);
+
+    retry_cover_held_in_off :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_due[line] && (fault_ctrl_i.rail_state == RAIL_OFF));
   end
 
   // Check the ring enables and results against the previous cycle

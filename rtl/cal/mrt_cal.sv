@@ -102,6 +102,7 @@ module mrt_cal
   logic                                   ctrl_rail_off_q;
   logic                                   ctrl_rail_latched_q;
   logic                                   ctrl_rail_halt_entry;
+  logic                                   ctrl_rail_leave_off;
   logic       [NumPhases-1:0]             ctrl_line_taken;
 
   // Retries held for the window grid
@@ -110,9 +111,14 @@ module mrt_cal
   logic       [ NumBuilt-1:0]             hold_release;
   logic       [ NumBuilt-1:0]             hold_drop;
   logic       [ NumBuilt-1:0]             retry_launch;
+  logic       [ NumBuilt-1:0]             fail_valid;
+  logic       [ NumBuilt-1:0]             fail_calibrate_q;
+  logic       [ NumBuilt-1:0]             fail_off_q;
+  logic       [ NumBuilt-1:0]             answer_drop;
 
   // Results and table
   logic       [ NumLines-1:0]             line_busy;
+  logic       [ NumBuilt-1:0]             line_waiting;
   logic       [ NumLines-1:0]             line_accept;
   logic       [ NumLines-1:0]             line_retry_accept;
   logic       [ NumLines-1:0]             line_pass;
@@ -352,12 +358,15 @@ module mrt_cal
       ctrl_answer_wait_q <= '0;
     end else begin
       for (int line = 0; line < NumBuilt; line++) begin
-        if ((result_valid[line] && (result_cause[line] != CAUSE_NONE)) ||
-            fault_cal_i.retry[line] || fault_cal_i.give_up[line]) begin
-          ctrl_answer_wait_q[line] <= result_valid[line] && (result_cause[line] != CAUSE_NONE);
+        if (fail_valid[line] || fault_cal_i.retry[line] || fault_cal_i.give_up[line]) begin
+          ctrl_answer_wait_q[line] <= fail_valid[line];
         end
       end
     end
+  end
+
+  for (genvar line = 0; line < NumBuilt; line++) begin : g_fail
+    assign fail_valid[line] = result_valid[line] && (result_cause[line] != CAUSE_NONE);
   end
 
   assign ctrl_line_taken = sar_busy[NumPhases-1:0] | ctrl_answer_wait_q[NumPhases-1:0] |
@@ -382,16 +391,41 @@ module mrt_cal
 
   assign ctrl_rail_halt_entry = (ctrl_rail_off && !ctrl_rail_off_q) ||
       (ctrl_rail_latched && !ctrl_rail_latched_q);
+  assign ctrl_rail_leave_off = !ctrl_rail_off && ctrl_rail_off_q;
+
+  // Note the rail state at each failed result
+  // The rule for its retry follows the result, not the answer, so a failure
+  // at the end of CALIBRATE still retries at once in SOFTSTART.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_calibrate_q <= '0;
+      fail_off_q       <= '0;
+    end else begin
+      for (int line = 0; line < NumBuilt; line++) begin
+        if (fail_valid[line]) begin
+          fail_calibrate_q[line] <= ctrl_rail_calibrate;
+          fail_off_q[line]       <= ctrl_rail_off;
+        end
+      end
+    end
+  end
 
   // Hold each background retry to the second window start after its answer
   // A stopped ring fails its retries in a few microseconds, so immediate
   // retries in operation would give up on an upset shorter than one window.
-  // In CALIBRATE the retry starts at once to keep startup inside its budget.
-  assign hold_drop = {NumBuilt{ctrl_rail_halt_entry}} & (hold_q | fault_cal_i.retry[NumBuilt-1:0]);
-  assign hold_release = {NumBuilt{!ctrl_rail_halt_entry}} & hold_q &
-      ({NumBuilt{ctrl_rail_calibrate}} | ({NumBuilt{ref_window_start}} & hold_window_seen_q));
+  // A failure in CALIBRATE retries at once to keep startup inside its budget.
+  // A retry is dropped when the rail enters OFF or LATCHED, when it leaves
+  // OFF, and when it is answered in LATCHED or on the other side of an OFF
+  // boundary from its result. A held retry therefore never outlives OFF, and
+  // the startup attempt calibrates the line from a retry count of 0.
+  assign answer_drop = fault_cal_i.retry[NumBuilt-1:0] &
+      ({NumBuilt{ctrl_rail_latched}} | (fail_off_q ^ {NumBuilt{ctrl_rail_off}}));
+  assign hold_drop = ({NumBuilt{ctrl_rail_halt_entry || ctrl_rail_leave_off}} &
+      (hold_q | fault_cal_i.retry[NumBuilt-1:0])) | answer_drop;
+  assign hold_release = {NumBuilt{!ctrl_rail_halt_entry && !ctrl_rail_leave_off}} & hold_q &
+      {NumBuilt{ref_window_start}} & hold_window_seen_q;
   assign retry_launch = hold_release |
-      ({NumBuilt{ctrl_rail_calibrate}} & fault_cal_i.retry[NumBuilt-1:0]);
+      (fail_calibrate_q & fault_cal_i.retry[NumBuilt-1:0] & ~hold_drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,7 +435,7 @@ module mrt_cal
       for (int line = 0; line < NumBuilt; line++) begin
         if (hold_drop[line] || hold_release[line]) begin
           hold_q[line] <= 1'b0;
-        end else if (fault_cal_i.retry[line] && !ctrl_rail_calibrate) begin
+        end else if (fault_cal_i.retry[line] && !fail_calibrate_q[line]) begin
           hold_q[line]             <= 1'b1;
           hold_window_seen_q[line] <= 1'b0;
         end else if (hold_q[line] && ref_window_start) begin
@@ -426,6 +460,7 @@ module mrt_cal
 
   // Widen the line vectors to every line
   assign line_busy = NumLines'(sar_busy);
+  assign line_waiting = fail_valid | ctrl_answer_wait_q | hold_q;
   assign line_accept = NumLines'(ctrl_accept);
   assign line_retry_accept = NumLines'(ctrl_retry_accept);
   assign line_pass = NumLines'(sar_pass);
@@ -531,6 +566,7 @@ module mrt_cal
   assign cal_ready_o.calibrating = sar_busy[NumPhases-1:0];
 
   assign cal_status_o.busy = line_busy;
+  assign cal_status_o.waiting = NumLines'(line_waiting);
   assign cal_status_o.passed = table_passed;
   assign cal_status_o.failed = table_gave_up;
   assign cal_status_o.skipped = skipped_q;

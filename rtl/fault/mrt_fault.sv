@@ -223,6 +223,7 @@ module mrt_fault
       cal_fault_i.replica_step,
       cal_ready_i.calibrating,
       cal_status_i.busy,
+      cal_status_i.waiting,
       cal_status_i.passed,
       cal_status_i.failed,
       cal_status_i.skipped,

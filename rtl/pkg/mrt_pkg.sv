@@ -321,6 +321,7 @@ package mrt_pkg;
   // Calibration status for the register file
   typedef struct packed {
     logic [NumLines-1:0]                         busy;
+    logic [NumLines-1:0]                         waiting;
     logic [NumLines-1:0]                         passed;
     logic [NumLines-1:0]                         failed;
     logic [NumLines-1:0]                         skipped;

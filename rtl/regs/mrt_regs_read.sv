@@ -81,7 +81,8 @@ module mrt_regs_read
 
     cal_status_word = '0;
     cal_status_word.busy = cal_status_i.busy;
-    cal_status_word.done    = (cal_status_i.busy == '0) && ((cal_status_i.passed | cal_status_i.failed) != '0);
+    cal_status_word.done    = ((cal_status_i.busy | cal_status_i.waiting) == '0) &&
+        ((cal_status_i.passed | cal_status_i.failed) != '0);
     cal_status_word.skipped = cal_status_i.skipped;
 
     cal_result_word = '0;

@@ -218,6 +218,7 @@ void CalBench::read_outputs() {
   out_.ready = top.ready_o;
   out_.calibrating = top.calibrating_o;
   out_.busy = top.busy_o;
+  out_.waiting = top.waiting_o;
   out_.passed = top.passed_o;
   out_.failed = top.failed_o;
   out_.skipped = top.skipped_o;

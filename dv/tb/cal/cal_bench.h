@@ -96,6 +96,7 @@ struct Outputs {
   uint32_t ready = 0;
   uint32_t calibrating = 0;
   uint32_t busy = 0;
+  uint32_t waiting = 0;
   uint32_t passed = 0;
   uint32_t failed = 0;
   uint32_t skipped = 0;

@@ -591,6 +591,77 @@ std::vector<Case> build_cases() {
                     ctx.expect.score((bench.out().passed & (mask | 0x002)) == (mask | 0x002),
                                      "CAL_RESULT.PASSED misses a masked line");
                   }});
+  // CAL_STATUS.DONE stays low until a failed line in OFF has passed its held retry
+  list.push_back({"cal_ctrl_done_retry", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int line = 3;
+                    const uint32_t mask = 0x0FF;
+                    power_on(ctx);
+                    RingFaults& faults = bench.ring(line).faults;
+                    faults.stuck = true;
+                    faults.stuck_at_ps = bench.now_ps();
+                    faults.stuck_until_ps = bench.now_ps() + 2000 * kPeriodPs;
+                    bench.cal_ctrl(mask);
+                    progress(ctx, "CAL_CTRL start on lines 0 to 7 with line 3 stopped for 2000 cycles");
+
+                    // Compute DONE as the register file does, and watch it until it rises
+                    auto done = [&] {
+                      const Outputs& out = bench.out();
+                      return ((out.busy | out.waiting) == 0) && ((out.passed | out.failed) != 0);
+                    };
+                    bool waited = false;
+                    bool held_seen = false;
+                    wait_for(ctx, [&] { return (bench.out().busy & mask) == mask; }, 4, "attempts on the masked lines");
+                    wait_for(ctx,
+                             [&] {
+                               held_seen = held_seen || ctx.model.retry_held(line);
+                               waited = waited || (bench.out().waiting >> line & 1u);
+                               return done();
+                             },
+                             kStartupBudget, "CAL_STATUS.DONE");
+                    const TableEntry& entry = bench.out().table[line];
+                    progress(ctx, format("DONE rose with line 3 at retries %lld passed %lld", entry.retries, entry.passed));
+                    ctx.expect.score(waited && held_seen, "line 3 never waited for an answer or held its retry");
+                    ctx.expect.score(entry.passed && !entry.gave_up && entry.retries == 1 && entry.cause == 0,
+                                     format("CAL_TABLE[3] at DONE: passed %lld gave_up %lld retries %lld cause %lld",
+                                            entry.passed, entry.gave_up, entry.retries, entry.cause));
+                    ctx.expect.score(finished(ctx, line) == 2, format("line 3 finished %lld attempts, expected 2",
+                                                                      (long long)finished(ctx, line)));
+                    expect_pass(ctx, mask, "masked lines at DONE");
+                  }});
+
+  // A retry held in OFF is dropped when the rail leaves OFF, and the startup attempt starts afresh
+  list.push_back({"held_retry_leave_off", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int line = 3;
+                    power_on(ctx);
+                    RingFaults& faults = bench.ring(line).faults;
+                    faults.stuck = true;
+                    faults.stuck_at_ps = bench.now_ps();
+                    faults.stuck_until_ps = kNeverPs;
+                    bench.cal_ctrl(1u << line);
+                    progress(ctx, "CAL_CTRL start on line 3 with the rail off and its ring stopped");
+                    wait_for(ctx, [&] { return ctx.model.retry_held(line); }, 4000, "held retry of line 3 in OFF");
+                    ctx.expect.score((bench.out().waiting >> line & 1u) && !(bench.out().busy >> line & 1u),
+                                     "held retry of line 3 not shown as waiting");
+                    bench.run_cycles(200);
+                    ctx.expect.score(ctx.model.retry_held(line), "retry of line 3 not held in OFF");
+
+                    // Enable the rail with the retry held and the ring running again
+                    faults.stuck_until_ps = bench.now_ps();
+                    const size_t before = finished(ctx, line);
+                    bench.rail(kRailCalibrate);
+                    bench.run_cycles(2);
+                    ctx.expect.score(!ctx.model.retry_held(line) && !(bench.out().waiting >> line & 1u),
+                                     "held retry of line 3 not dropped as the rail left OFF");
+                    progress(ctx, "rail to CALIBRATE with the retry of line 3 held");
+                    wait_for(ctx, [&] { return (bench.out().busy >> line & 1u) != 0; }, 8, "startup attempt of line 3");
+                    ctx.expect.score(bench.out().table[line].retries == 0, "startup attempt kept the old retry count");
+                    wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget, "end of startup calibration");
+                    const TableEntry& entry = bench.out().table[line];
+                    ctx.expect.score(entry.passed && entry.retries == 0 && finished(ctx, line) == before + 1,
+                                     format("line 3 after startup: passed %lld retries %lld", entry.passed, entry.retries));
+                  }});
   list.push_back({"cal_ctrl_rail_on", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
                     const int coarse = 5;
@@ -809,10 +880,21 @@ std::vector<Case> build_cases() {
                                      "CAL_CTRL start took effect on line 1 while its retry was held");
                     expect_drop(ctx, phase, kRailLatched, "LATCHED");
 
-                    // Start the line again, which must take four failures to give up
+                    // Start the line again: its retry is answered in LATCHED and dropped
+                    const size_t before = finished(ctx, phase);
                     bench.cal_ctrl(1u << phase);
                     progress(ctx, "CAL_CTRL start on line 1 with the rail in LATCHED");
-                    expect_give_up(ctx, phase, kCauseStopped, bench.cycle(), kHeldGiveUpBudget);
+                    wait_for(ctx, [&] { return finished(ctx, phase) == before + 1; }, 4000,
+                             "failed attempt of line 1 in LATCHED");
+                    bool started = false;
+                    bench.run_until([&] { return started = started || (bench.out().busy >> phase & 1u); },
+                                    3 * kFrameCycles);
+                    const TableEntry& entry = bench.out().table[phase];
+                    ctx.expect.score(!started && finished(ctx, phase) == before + 1 && !ctx.model.retry_held(phase) &&
+                                         !entry.gave_up && entry.retries == 0 && entry.cause == kCauseStopped,
+                                     format("retry answered in LATCHED started or was held: retries %lld gave_up %lld",
+                                            entry.retries, entry.gave_up));
+                    ctx.expect.score(!(bench.out().waiting >> phase & 1u), "line 1 still waiting after the drop");
                   }});
 
   // Recalibration of a phase taken out, then its return

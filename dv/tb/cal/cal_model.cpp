@@ -286,6 +286,8 @@ void Model::observe(CalBench& bench) {
     idle_history_.fill(0);
     empty_history_.fill(0);
     awaiting_answer_.fill(false);
+    fail_at_once_.fill(false);
+    fail_off_.fill(false);
     prev_rail_ = sampled.rail_state;
     for (int line = 0; line < kLines; ++line) {
       if (lines_[line].trims.back().second != out.trim[line]) lines_[line].trims.push_back({now, out.trim[line]});
@@ -311,25 +313,27 @@ void Model::observe(CalBench& bench) {
   }
 
   // Follow the fault manager's answers
+  // The rail state in the cycle before the registered result picks the rule.
   const int rail = sampled.rail_state;
   const bool rail_stop = rail_stopped(rail) && rail != prev_rail_;
+  const bool leave_off = rail != kRailOff && prev_rail_ == kRailOff;
+  const int rail_at_result = prev_rail_;
   prev_rail_ = rail;
   for (int line = 0; line < kLines; ++line) {
+    if (bit(out.result_valid, line) && out.cause[line] != 0) {
+      fail_at_once_[line] = rail_at_result == kRailCalibrate;
+      fail_off_[line] = rail_at_result == kRailOff;
+    }
     if (bit(sampled.retry, line)) {
-      if (rail_stop) {
+      if (rail_stop || leave_off || rail == kRailLatched || fail_off_[line] != (rail == kRailOff)) {
         drop_retry(line, now);
-      } else if (rail == kRailCalibrate) {
+      } else if (fail_at_once_[line]) {
         retry_due_[line] = now + 2;
       } else {
         hold_retry(line, now);
       }
     }
-    if (held_[line] && rail_stop) drop_retry(line, now);
-    if (held_[line] && rail == kRailCalibrate) {
-      held_[line] = false;
-      retry_due_[line] = now + 2;
-      last_reason_[line] = now;
-    }
+    if (held_[line] && (rail_stop || leave_off)) drop_retry(line, now);
     if (held_[line] && bit(out.busy, line) && bit(prev.busy, line) && now >= held_answer_[line] + 2) {
       retries.miss(where(line) + text("CAL_STATUS.BUSY high while the retry answered at %lld is held",
                                       (long long)held_answer_[line]));
@@ -364,7 +368,7 @@ void Model::observe(CalBench& bench) {
   if (sampled.rail_state == kRailOff) started_since_off_ = 0;
   for (int line = 0; line < kLines; ++line) {
     const bool phase_line = line < kPhases;
-    const bool at_once = bit(sampled.retry, line) && rail == kRailCalibrate;
+    const bool at_once = bit(sampled.retry, line) && retry_due_[line] != 0;
     const bool reason = (sampled.cal_start && bit(sampled.cal_mask, line)) || at_once ||
                         (phase_line && (bit(sampled.recal, line) || bit(sampled.recover, line)));
     if (reason) last_reason_[line] = now;
@@ -431,13 +435,18 @@ void Model::observe(CalBench& bench) {
       abort_check_at_[line] = now + 2;
     }
     if (drop_due_[line] != 0 && now == drop_due_[line]) {
-      retries.score(!bit(out.busy, line) && !out.table[line].gave_up,
+      // Leaving OFF drops the retry for the startup attempt, which may start at once
+      retries.score((!bit(out.busy, line) || rail == kRailCalibrate) && !out.table[line].gave_up,
                     where(line) + "line busy or GAVE_UP set after the rail dropped its retry");
       drop_due_[line] = 0;
     }
     if (abort_check_at_[line] != 0 && now == abort_check_at_[line]) {
-      attempt.score(!bit(out.ring_en, line) && !bit(out.busy, line) && out.cause[line] == 0,
-                    where(line) + "ring still enabled or attempt still running after an abort");
+      // A retry dropped at its answer leaves the cause of its failure on the bus
+      const bool cause_clear = out.cause[line] == 0 || drop_due_[line] != 0;
+      attempt.score(!bit(out.ring_en, line) && !bit(out.busy, line) && cause_clear,
+                    where(line) + text("ring still enabled or attempt still running after an abort (ring %lld busy "
+                                       "%lld cause %lld)",
+                                       bit(out.ring_en, line), bit(out.busy, line), out.cause[line]));
       abort_check_at_[line] = 0;
     }
   }

@@ -143,6 +143,8 @@ class Model {
   std::array<int64_t, kLines> held_early_to_{};
   std::array<uint64_t, kLines> drop_due_{};
   int prev_rail_ = kRailOff;
+  std::array<bool, kLines> fail_at_once_{};
+  std::array<bool, kLines> fail_off_{};
 
   bool phase_known_ = false;
   int64_t gap_lo_ = 0;

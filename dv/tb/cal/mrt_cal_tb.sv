@@ -59,6 +59,7 @@ module mrt_cal_tb
 
     // Status and table
     output logic [NumLines-1:0]              busy_o,
+    output logic [NumLines-1:0]              waiting_o,
     output logic [NumLines-1:0]              passed_o,
     output logic [NumLines-1:0]              failed_o,
     output logic [NumLines-1:0]              skipped_o,
@@ -161,6 +162,7 @@ module mrt_cal_tb
   assign ready_o        = cal_ready.ready;
   assign calibrating_o  = cal_ready.calibrating;
   assign busy_o         = cal_status.busy;
+  assign waiting_o      = cal_status.waiting;
   assign passed_o       = cal_status.passed;
   assign failed_o       = cal_status.failed;
   assign skipped_o      = cal_status.skipped;
