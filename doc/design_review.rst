@@ -15,9 +15,11 @@ review of them found R16 to R19. R20 was found when the first tests of the
 background recovery ran, and its fix changes when retries start. R21 was
 found from a known issue of that fix, and changes which rail states drop a
 held retry. R22 was found by the boost load-step tests, and its fix changes
-the boost pick. None of the three has had a review of its own. The table below
-gives each failing case, its severity, the fix and the test or run that covers
-it. A case whose test is not written yet says so.
+the boost pick. A later review of R20 to R22, given only the requirements,
+the plan and the specification, found R23 to R30 in the retry and replica
+tracking rules and no fault in R22. The table below gives each failing case,
+its severity, the fix and the test or run that covers it. A case whose test
+is not written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -273,3 +275,89 @@ it. A case whose test is not written yet says so.
        rail check is a known issue, 39.3 mV below and 41.7 mV above the
        reference), the boost assertions in the sequencer checker, and the
        pick and one boost start proofs of the sequencer in ``make formal``
+   * - R23
+     - A tracking failure at the end of window W2 holds the replica's retry to
+       W4. If the replica went on tracking, the pair W2, W3 would be judged
+       again, and each failure would reset RETRIES and get a new answer, so
+       the retry could be pushed back at every window.
+     - medium
+     - None in the RTL, which already behaves as proposed. The failure writes
+       the replica's table entry with its cause, which clears PASSED, and
+       tracking needs PASSED, so the replica neither tracks nor raises a
+       cause until its next pass. The specification now says so under
+       Replica tracking.
+     - ``tb_cal_replica_glitch``, ``tb_cal_replica_drift``, whose model
+       fails any tracking result of the replica between its tracking
+       failure and its next pass
+   * - R24
+     - The replica passes at 30 with DRIFT_BOUND 8, steps to 38 and is
+       refused at 39. Its retry passes at 39, which becomes the calibrated
+       code. Drift goes on to 47 and the phases get eight more deltas, 16 in
+       all, while the replica moved 17. The phases lag one code for good.
+     - medium
+     - None here. The difference between the pass code and the last tracked
+       code would have to be queued to the phases at the pass.
+     - None, listed in the known issues
+   * - R25
+     - Tracking deltas can push a phase's code past 63 or below 0, and the
+       specification does not say what happens.
+     - medium
+     - None in the RTL, which already holds the trim at 0 or 63 and drops
+       the delta. The specification now says so under Trim hand-off. No
+       cause is raised.
+     - None, listed in the known issues
+   * - R26
+     - Line 5 stops for 20 us in regulation, its recovery fails and retry 1
+       is held. PHASE_EN bit 5 is cleared, the phase drains and its
+       recalibration request is absorbed by the held retry. RAIL_EN is
+       cleared before the grid start, which drops the retry, the startup
+       attempt covers only the enabled lines, and when bit 5 is set in
+       regulation the phase returns coarse-only for good with a working line.
+     - medium
+     - None here. The proposed fix keeps an absorbed take-out request pending
+       and starts it when the retry is dropped.
+     - None, listed in the known issues
+   * - R27
+     - A retry answered while the rail is already in OFF or LATCHED is held.
+       When RAIL_EN is set within two windows the held retry starts at once
+       in CALIBRATE with its old count, and a START on the line has no
+       effect.
+     - low
+     - A retry answered in LATCHED is dropped. A retry answered across an
+       OFF boundary from its failure is dropped, and leaving OFF drops a
+       held retry, so the startup attempt calibrates the line from a retry
+       count of 0. A failure in OFF answered in OFF keeps its held retry, so
+       that a CAL_CTRL start in OFF still retries a failed line.
+     - ``tb_cal_held_retry_leave_off``, ``tb_cal_held_retry_drop``, and the
+       retry assertions of the calibration checker
+   * - R28
+     - With the rail in OFF, CAL_CTRL starts every line and line 3 fails its
+       bracket in the last verify window. BUSY goes low everywhere and DONE
+       rises while retry 3 is held for up to 8,320 cycles, so a poll for DONE
+       followed by a read of CAL_TABLE[3] sees cause 5 with PASSED and
+       GAVE_UP both 0.
+     - medium
+     - CAL_STATUS.DONE also waits while any line has a failed attempt
+       waiting for its answer or a held retry, so every line of a START
+       shows a pass, a give-up or a dropped retry once DONE is high.
+     - ``tb_cal_ctrl_done_retry``, ``top_cal_done_retry``, and the waiting
+       assertion of the calibration checker
+   * - R29
+     - The rail leaves CALIBRATE once every first attempt has ended. A line
+       whose failure ends last is answered in SOFTSTART, so its retry is
+       held and its give-up comes 31 to 63 us later, not within 50 us.
+     - low
+     - The rail state in the cycle of the failed result, not of the answer,
+       decides whether the retry starts at once or is held.
+     - The retry assertions of the calibration checker; no test places a
+       failure in the last cycle of CALIBRATE
+   * - R30
+     - A held retry of a coarse-only phase in rotation starts at a window
+       start, and its first step needs the trim at 32 before the ring
+       enable. About 13 % of window starts fall inside a pulse at 1.5 MHz
+       and 1.52 V, and the specification does not say whether the ring
+       enable moves, which breaks the 4,160 to 8,320-cycle bound, or the trim
+       is written during the pulse.
+     - low
+     - None here.
+     - None, listed in the known issues

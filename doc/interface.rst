@@ -1135,16 +1135,19 @@ freezes tracking. While a failed attempt waits for its answer, and while its
 retry is held, the line takes no new start, so the retry count is never reset
 behind the fault manager.
 
-When a retry starts depends on the rail state in the cycle of the answer:
+When a retry starts depends on the rail state in the cycle in which the
+failed attempt reports its result, not on the state at the answer, so the
+rule is known before the answer comes:
 
-* In CALIBRATE the retry starts its attempt at once, so a stopped or runaway
-  ring at startup uses up its retries within 50 µs.
-* In every other rail state the retry is held, and its attempt starts at the
-  second window start after the answer. A window start in the cycle of the
-  answer does not count. A held retry therefore starts more than one window
-  and at most two windows (4,160 to 8,320 cycles) after its answer, and the
-  three retries of a line span at least three windows (about 31 µs). A held
-  retry starts at once if the rail enters CALIBRATE first.
+* A failure in CALIBRATE retries at once when it is answered, in SOFTSTART
+  too, so a stopped or runaway ring at startup uses up its retries within
+  50 µs.
+* A failure in any other rail state has its retry held, and its attempt
+  starts at the second window start after the answer. A window start in the
+  cycle of the answer does not count. A held retry therefore starts more than
+  one window and at most two windows (4,160 to 8,320 cycles) after its
+  answer, and the three retries of a line span at least three windows (about
+  31 µs).
 
 CAL_STATUS.BUSY shows a line with a held retry as not busy. A held retry is
 kept when the rail enters FAULT_OFF or HICCUP_WAIT, and so is a retry
@@ -1154,15 +1157,26 @@ states return to SOFTSTART by themselves, so a degraded phase goes on
 recovering through a shutdown or a hiccup, with its retry count and spacing
 unchanged.
 
-The rail entering OFF or LATCHED from any other state drops a held retry,
-and also a retry answered in the cycle of that entry. The drop wins over a
-window start in the same cycle. No attempt starts, the line's retry count
-starts again from 0 and GAVE_UP stays clear, so a phase line stays in
-coarse-only mode until its next pass. From both states the rail can only
-run again through OFF and CALIBRATE, whose startup attempt calibrates every
-enabled line. An attempt that is already running when the rail enters any
-of these four states is not dropped and finishes, and a retry answered after
-the entry is held as above.
+A retry is dropped instead of started in these cases:
+
+* the rail enters OFF or LATCHED from any other state, which drops a held
+  retry and a retry answered in the cycle of that entry;
+* the rail leaves OFF, which drops a held retry and a retry answered in that
+  cycle;
+* the answer comes while the rail is in LATCHED;
+* the answer comes with the rail in OFF for a failure reported outside OFF,
+  or with the rail out of OFF for a failure reported in OFF.
+
+A failure in OFF that is answered in OFF keeps its held retry, which runs on
+its window grid while the rail stays off, so an attempt started through
+CAL_CTRL with the rail off is retried as usual. A drop wins over a window start in the same cycle. No attempt
+starts, the line's retry count starts again from 0 and GAVE_UP stays clear,
+so a phase line stays in coarse-only mode until its next pass. From OFF and
+LATCHED the rail can only run again through OFF and CALIBRATE, whose startup
+attempt calibrates every enabled line from a retry count of 0, and a later
+CAL_CTRL start on the line calibrates it afresh. An attempt that is already
+running when the rail enters any of these four states is not dropped and
+finishes.
 
 Drift during an attempt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1217,9 +1231,9 @@ with its retry count.
      - The fault manager's recovery strobe at a bad-pulse fallback (see
        Recovery of a degraded phase).
    * - Retry
-     - The fault manager's answer to a failed attempt, at once in CALIBRATE
-       and otherwise at the second window start after the answer, in
-       FAULT_OFF and HICCUP_WAIT too (see Causes).
+     - The fault manager's answer to a failed attempt, at once for a failure
+       in CALIBRATE and otherwise at the second window start after the
+       answer, in FAULT_OFF and HICCUP_WAIT too (see Causes).
 
 A phase is *in rotation* while it is active (see Phase sequencer). A line
 that gave up is calibrated again when its phase is next taken out.
@@ -1310,6 +1324,14 @@ or not, whether it was shed or its PHASE_EN bit cleared. The first window
 after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
 on a rail, raises replica drift.
 
+A tracking failure (a measurement glitch or replica drift) writes the
+replica's CAL_TABLE entry with its cause, which clears PASSED. Tracking
+needs PASSED, so the replica stops tracking at its failure and resumes only
+after its next passing attempt. While the failure waits for its answer and
+while its retry is held, the replica measures nothing, queues no delta and
+raises no further cause, and the retry count is not reset behind the fault
+manager.
+
 Trim hand-off
 ~~~~~~~~~~~~~
 
@@ -1320,6 +1342,9 @@ pulse in progress and no start in that cycle:
 * in any cycle while the phase is out of rotation;
 * in any cycle after the phase entered rotation and before its first start
   there.
+
+A delta that would take a trim below 0 or above 63 is taken from the queue
+and dropped, and the trim stays at 0 or 63. No cause is raised for it.
 
 A phase that is calibrating applies no delta. Its queue is kept, emptied when
 the attempt passes or fails, and applied after an abort. SAR trial codes and
@@ -1371,13 +1396,24 @@ retry, and returns to fine mode if the attempt passes. A line already
 calibrating is left alone. SKIPPED shows the phases skipped by the last
 START write.
 
-CAL_STATUS.BUSY shows the lines with an attempt in progress, and
-CAL_STATUS.DONE is high when no line is busy and at least one line has passed
-or given up. BUSY is low between a failed attempt and the start of its retry,
-for a few cycles in CALIBRATE and for up to two windows while the retry is
-held, so DONE can be high there too. Read CAL_TABLE to see whether a line has
-finished. STATUS.CAL_DONE shows instead that the startup
-calibration of the rail has ended, which releases soft-start.
+CAL_STATUS.BUSY shows the lines with an attempt in progress. BUSY is low
+between a failed attempt and the start of its retry, for a few cycles after
+a failure in CALIBRATE and for up to two windows while the retry is held.
+CAL_STATUS.DONE is high when no line is busy, no line has a failed attempt
+waiting for its answer or a held retry, and at least one line has passed or
+given up. Once DONE is high after a START, every line of that START shows a
+final result in CAL_TABLE: a pass, a give-up, or a failure whose retry was
+dropped by the rail (see Causes). DONE waits for every line, including one
+that was not in PHASES, such as the replica retrying after a tracking
+failure or a phase recovering in the background. You can therefore start a
+calibration and read its results with this sequence:
+
+#. Write CAL_CTRL with START set and PHASES.
+#. Poll CAL_STATUS until DONE is 1.
+#. Read CAL_TABLE of each line.
+
+STATUS.CAL_DONE shows instead that the startup calibration of the rail has
+ended, which releases soft-start.
 
 Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
 does a tracking failure of the replica. An aborted attempt writes nothing.

@@ -104,9 +104,14 @@ because the feature or the test is not built yet.
    * - A shed, and a shed with a boost add, inside one pulse
      - ``recov_shed_in_pulse``, ``recov_shed_boost_in_pulse``
      - written, the second fails its rail window (a known issue)
-   * - Held background retry dropped when the rail enters OFF or LATCHED
+   * - Held background retry dropped when the rail enters OFF or LATCHED,
+       answered in LATCHED, or held in OFF as the rail leaves OFF
      - ``top_retry_drop_rail_off``, ``tb_cal_held_retry_drop``,
-       ``tb_cal_held_retry_drop_off``
+       ``tb_cal_held_retry_drop_off``, ``tb_cal_held_retry_leave_off``
+     - written
+   * - CAL_STATUS.DONE rises only once a failed line of a START has passed
+       its retry or given up
+     - ``tb_cal_ctrl_done_retry``, ``top_cal_done_retry``
      - written
    * - Held background retry kept through a hiccup or a shutdown, and a
        phase that recovers through a hiccup

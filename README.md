@@ -181,9 +181,10 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   tests lower ON for that reason, and boost never made the undershoot
   smaller, because the lowest point comes before the first error sample
   that sets it reaches the sequencer.
-- A held background retry is dropped when the rail enters OFF or LATCHED.
-  The phase then stays coarse-only until its line next passes, which the
-  startup calibration of the next start from OFF gives it. A hiccup or a
+- A held background retry is dropped when the rail enters OFF or LATCHED,
+  and a retry held in OFF is dropped when the rail leaves OFF. The phase then
+  stays coarse-only until its line next passes, which the startup
+  calibration of the next start from OFF gives it. A hiccup or a
   shutdown keeps the retry. A line that gives up during a hiccup or a
   shutdown stays coarse-only after the restart, as it does without one.
 - The recovery runs through a hiccup or a shutdown (`recov_stop_hiccup`,
@@ -198,6 +199,31 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   while the second retry is held.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
+- A take-out recalibration that finds its line holding a retry is absorbed
+  by that retry, and is lost if the retry is then dropped. For example,
+  line 5 stops for 20 us in regulation and its recovery retry is held,
+  PHASE_EN bit 5 is cleared so the phase drains and asks for its
+  recalibration, and RAIL_EN is cleared before the retry starts. The drop
+  leaves no request, the startup attempt of the next start covers only the
+  enabled lines, and once bit 5 is set again in regulation the phase
+  switches coarse-only with a working line until it is next taken out or
+  calibrated through CAL_CTRL.
+- A replica retry that passes re-bases the calibrated code at its own pass
+  code, and the difference from the last tracked code is never queued to
+  the phases. For example, the replica passes at 30 with DRIFT_BOUND 8,
+  tracks to 38, is refused at 39 with replica drift, and its retry passes
+  at 39. The phases have received eight deltas, not nine, and stay one code
+  behind the replica from then on.
+- A held retry of a coarse-only phase in rotation is timed from a window
+  start, but the attempt's first step needs the trim at 32 before its ring
+  enable, and a trim is never written during a pulse. At 1.5 MHz and 1.52 V
+  about 13 % of window starts fall inside a pulse. The specification does
+  not say whether the ring enable then moves past the pulse, which breaks
+  the 4,160 to 8,320-cycle bound of a held retry, or the trim is written
+  during the pulse.
+- A tracking delta that would take a phase's trim below 0 or above 63 is
+  dropped at the trim hand-off, and no cause is raised for it, so the phase
+  runs on at the end code with no entry in the cause log.
 - A background attempt on a phase that switches in coarse-only mode writes
   each trial code only between its pulses, and a pulse that overlaps a
   window's gap costs that trial one window. The attempt then takes at most
