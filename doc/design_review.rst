@@ -340,8 +340,9 @@ is not written yet says so.
      - CAL_STATUS.DONE also waits while any line has a failed attempt
        waiting for its answer or a held retry, so every line of a START
        shows a pass, a give-up or a dropped retry once DONE is high.
-     - ``tb_cal_ctrl_done_retry``, ``top_cal_done_retry``, and the waiting
-       assertion of the calibration checker
+     - ``tb_cal_ctrl_done_retry``, ``top_cal_done_retry`` (its reference
+       model check of DONE is a known issue), and the waiting assertion of
+       the calibration checker
    * - R29
      - The rail leaves CALIBRATE once every first attempt has ended. A line
        whose failure ends last is answered in SOFTSTART, so its retry is
