@@ -350,8 +350,8 @@ is not written yet says so.
      - low
      - The rail state in the cycle of the failed result, not of the answer,
        decides whether the retry starts at once or is held.
-     - The retry assertions of the calibration checker; no test places a
-       failure in the last cycle of CALIBRATE
+     - ``tb_cal_retry_rule_at_result`` (a failure in CALIBRATE answered in
+       SOFTSTART), and the retry assertions of the calibration checker
    * - R30
      - A held retry of a coarse-only phase in rotation starts at a window
        start, and its first step needs the trim at 32 before the ring

@@ -109,6 +109,10 @@ because the feature or the test is not built yet.
      - ``top_retry_drop_rail_off``, ``tb_cal_held_retry_drop``,
        ``tb_cal_held_retry_drop_off``, ``tb_cal_held_retry_leave_off``
      - written
+   * - The rail state at a failed result, not at its answer, picks an
+       immediate or a held retry
+     - ``tb_cal_retry_rule_at_result``
+     - written
    * - CAL_STATUS.DONE rises only once a failed line of a START has passed
        its retry or given up
      - ``tb_cal_ctrl_done_retry``, ``top_cal_done_retry``

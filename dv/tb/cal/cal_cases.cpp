@@ -630,6 +630,35 @@ std::vector<Case> build_cases() {
                     expect_pass(ctx, mask, "masked lines at DONE");
                   }});
 
+  // A failure in CALIBRATE answered after the rail moved on still retries at once, a later one is held
+  list.push_back({"retry_rule_at_result", 400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int line = 4;
+                    power_on(ctx);
+                    RingFaults& faults = bench.ring(line).faults;
+                    faults.stuck = true;
+                    faults.stuck_at_ps = bench.now_ps();
+                    faults.stuck_until_ps = kNeverPs;
+                    bench.answer_min_cycles = 8;
+                    bench.answer_max_cycles = 8;
+                    bench.rail(kRailCalibrate);
+                    progress(ctx, "rail to CALIBRATE with line 4 stopped, answers 8 cycles after each result");
+                    wait_for(ctx, [&] { return (bench.out().result_valid >> line & 1u) != 0; }, 4000,
+                             "first failed attempt of line 4");
+                    bench.rail(kRailSoftstart);
+                    progress(ctx, "rail to SOFTSTART before the answer");
+                    const bool at_once = bench.run_until([&] { return (bench.out().busy >> line & 1u) != 0; }, 16);
+                    ctx.expect.score(at_once && bench.in.rail_state == kRailSoftstart && !ctx.model.retry_held(line),
+                                     "retry of a failure in CALIBRATE did not start at once in SOFTSTART");
+                    wait_for(ctx, [&] { return ctx.model.retry_held(line); }, 4000,
+                             "held retry of the failure in SOFTSTART");
+                    progress(ctx, "second failure, in SOFTSTART, holds its retry");
+                    ctx.expect.score(!(bench.out().busy >> line & 1u) && (bench.out().waiting >> line & 1u),
+                                     "line 4 busy, or not waiting, with its retry held");
+                    bench.answer_min_cycles = 1;
+                    bench.answer_max_cycles = 8;
+                  }});
+
   // A retry held in OFF is dropped when the rail leaves OFF, and the startup attempt starts afresh
   list.push_back({"held_retry_leave_off", 400000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
