@@ -189,9 +189,13 @@ void Model::observe(const PortSample& now) {
     trim_before_.fill(kTrimReset);
     ring_before_.fill(0);
     first_attempt_end_ = 0;
+    done_watch_.reset();
+    ps_en_before_ = 0;
     return;
   }
   for (int phase = 0; phase < kNumPhases; ++phase) observe_phase(now, phase);
+  if ((ps_en_before_ & ~now.ps_en) != 0) done_watch_.start_cause(now.cycle - 1, "take-out");
+  ps_en_before_ = now.ps_en;
   observe_trims(now);
 }
 
@@ -336,6 +340,7 @@ void Model::close_pulse(int phase, uint64_t cycle) {
     if (bad_run_[phase] >= kSecondBadPulse) {
       bad_run_[phase] = 0;
       enter_coarse(phase, pulse.done(), true);
+      done_watch_.start_cause(pulse.done(), "recovery");
       progress(format("phase %d: second bad pulse in a row at start %llu, coarse-only expected", phase,
                       ull(pulse.start)));
     }
@@ -350,6 +355,8 @@ void Model::observe_trims(const PortSample& now) {
   for (int line = 0; line < kNumLines; ++line) {
     const bool ring = bit(now.ring_en, line);
     if (ring) ring_activity_[line] = cycle;
+    if (ring && !bit(ring_before_[line], 0)) done_watch_.ring_on(line, cycle);
+    if (!ring && bit(ring_before_[line], 0)) done_watch_.ring_off(line, cycle);
     if (!ring && bit(ring_before_[line], 0) && first_attempt_end_ == 0) first_attempt_end_ = cycle;
     if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
       recalibrated_at_[line] = cycle;
@@ -627,6 +634,7 @@ void Model::step(uint64_t edge) {
   apply_commits(edge);
   offer_sense_set(edge);
   apb(edge);
+  score_done(false);
 
   // Vin samples registered at this edge
   if (now->vin_valid) {
@@ -958,6 +966,9 @@ void Model::apb(uint64_t edge) {
     const uint32_t rail_before = registers_.shadow(reg::kCtrl) & reg::kRailEnBit;
     const uint32_t ref_before = registers_.shadow(reg::kRefCfg);
     const bool error = registers_.write(address, now->pwdata, now->pstrb);
+    if (address == reg::kCalCtrl && !error && (now->pwdata & reg::kCalStartBit) != 0 && (now->pstrb & 4u) != 0) {
+      done_watch_.start_cause(edge, "START");
+    }
     if (registers_.commit_written()) {
       commit_edge_ = edge;
       registers_.clear_commit_written();
@@ -1113,8 +1124,9 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
   }
   if (address == reg::kCalStatus) {
     // A phase line's ring runs for its whole attempt, so each BUSY bit must
-    // match its ring within a few cycles; DONE needs no line busy and a
-    // finished attempt since reset
+    // match its ring within a few cycles. DONE needs no line busy and a
+    // finished attempt since reset, and a read with no line busy after the
+    // first attempt is judged later from the retries that follow it.
     const uint32_t busy = data & 0x1FF;
     const bool done = (data >> 15) & 1u;
     bool rings_agree = true;
@@ -1127,7 +1139,8 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
       rings_agree = rings_agree && seen;
     }
     const bool finished = first_attempt_end_ != 0 && first_attempt_end_ + kReadWindow < edge;
-    const bool done_good = done ? busy == 0 && first_attempt_end_ != 0 : !(busy == 0 && finished);
+    const bool done_good = done ? busy == 0 && first_attempt_end_ != 0 : true;
+    if (busy == 0 && (done || finished)) done_watch_.read(edge, from, done);
     checks_.cal_status.score(rings_agree && done_good,
                              format("CAL_STATUS at edge %llu: BUSY %03x, DONE %d (first attempt ended at %llu)",
                                     ull(edge), busy, done, ull(first_attempt_end_)));
@@ -1210,6 +1223,8 @@ uint32_t Model::tick_step(uint32_t code) const {
 
 void Model::enter(RailState state, uint64_t cycle, const char* why) {
   if (state == rail_) return;
+  if (state == RailState::kOff || state == RailState::kLatched || rail_ == RailState::kOff) done_watch_.drop(cycle);
+  if (state == RailState::kCalibrate) done_watch_.start_cause(cycle, "startup");
   progress(format("cycle %llu: rail %s -> %s (%s)", ull(cycle), rail_state_name(rail_), rail_state_name(state), why));
   rail_ = state;
   rail_since_ = cycle;
@@ -1464,8 +1479,16 @@ void Model::score_pulse(const SeenPulse& pulse) {
 
 // Report
 
+void Model::score_done(bool final) {
+  const uint64_t seen_until = samples_.empty() ? 0 : first_sample_ + samples_.size() - 1;
+  for (const DoneWatch::Verdict& verdict : done_watch_.resolve(seen_until, stepping_edge_, final)) {
+    checks_.cal_status.score(verdict.good, verdict.detail);
+  }
+}
+
 int Model::report(std::ostream& out) {
   resolve_spacing(0, true);
+  score_done(true);
 
   // Launches with no later PHASE_STATE read are judged on the attempts alone
   for (int phase = 0; phase < kNumPhases; ++phase) {

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "mrt_check.h"
+#include "mrt_done.h"
 #include "mrt_loop.h"
 #include "mrt_model.h"
 #include "mrt_pick.h"
@@ -172,6 +173,9 @@ class Model : public ReferenceModel {
   void check_take_out(uint64_t edge, const PortSample& now, const PortSample& before);
   std::array<uint64_t, kNumPhases> recalibrated_at_{};
   uint64_t first_attempt_end_ = 0;
+  DoneWatch done_watch_;
+  uint32_t ps_en_before_ = 0;
+  void score_done(bool final);
   void observe(const PortSample& sample);
   void observe_phase(const PortSample& sample, int phase);
   void close_pulse(int phase, uint64_t cycle);

@@ -49,6 +49,7 @@ constexpr uint32_t kTonStatus = 0x074;
 constexpr uint32_t kOcPhaseCfg = 0x088;
 constexpr uint32_t kIsnsCal0 = 0x0A0;
 constexpr uint32_t kShareCfg = 0x0C0;
+constexpr uint32_t kCalCtrl = 0x100;
 constexpr uint32_t kCalStatus = 0x104;
 constexpr uint32_t kCalTarget = 0x110;
 constexpr uint32_t kCalTable0 = 0x120;
@@ -60,6 +61,7 @@ constexpr uint32_t kTelTotal = 0x1E0;
 constexpr uint32_t kIdValue = 0x4D520100;
 constexpr uint32_t kCommitBit = 1u << 1;
 constexpr uint32_t kRailEnBit = 1u << 0;
+constexpr uint32_t kCalStartBit = 1u << 16;
 constexpr uint32_t kFaultClearBit = 1u << 2;
 }  // namespace reg
 
