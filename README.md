@@ -221,13 +221,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   not say whether the ring enable then moves past the pulse, which breaks
   the 4,160 to 8,320-cycle bound of a held retry, or the trim is written
   during the pulse.
-- `top_cal_rail_on` fails on the reference model's CAL_STATUS check of
-  BUSY. Three reads just after a START write with the rail off show BUSY
-  1ff, and one read during the poll for BUSY 0 shows BUSY 004, while the
-  phase rings are not enabled within the four cycles after the read that the
-  model allows. The specification gives no bound between the start of an
-  attempt and its ring enable, which needs the trim at 32 first. Every DONE
-  read of the test passes.
 - A tracking delta that would take a phase's trim below 0 or above 63 is
   dropped at the trim hand-off, and no cause is raised for it, so the phase
   runs on at the end code with no entry in the cause log.
