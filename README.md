@@ -144,11 +144,11 @@ with it. The targets are the requirements' figures.
 | Test plan cover points | 112 of 112 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone | 31 min 54 s on this machine's 8 cores, with every check passed | about 30 min | `.ci/run` |
-| Synthesis of the full design at 2.5 ns, slow corner | 41,686 cells, 6,762 um2; worst slack before layout +206 ps on the core clock, +1,659 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +149 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
-| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.7 ps (WC) and +168.8 ps (BC), worst hold slack +54.3 ps (WC) and +16.5 ps (BC); 48,608 cells without fill, 7,242 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
+| Synthesis of the full design at 2.5 ns, slow corner | 41,818 cells, 6,779 um2; worst slack before layout +184 ps on the core clock, +1,636 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +147 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
+| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.2 ps (WC) and +169.3 ps (BC), worst hold slack +50.5 ps (WC) and +23.9 ps (BC); 48,925 cells without fill, 7,263 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
 | Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
-| Pulse gate delay after layout, port buffers and wires included | 61.7 to 64.3 ps at the slow corner (latest path of each phase), 26.5 to 27.0 ps at the fast corner (earliest) | | `make pnr` |
+| Pulse gate delay after layout, port buffers and wires included | 62.3 to 64.8 ps at the slow corner (latest path of each phase), 26.3 to 26.7 ps at the fast corner (earliest) | | `make pnr` |
 | Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model; so does the routed netlist | one top-level test passes | `make gate-test`, and with `GATE_NETLIST` for the routed netlist |
 | Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release; the same for the routed netlist | every control output known | `make gate-reset`, and with `GATE_NETLIST` for the routed netlist |
 
@@ -250,6 +250,17 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   fallback, recovery and take-out sequences are checked by the bench's
   `recover` and `corner` commands from the specification, and the protection
   responses by its `protect` command.
+- The reference model judges CAL_STATUS.DONE from what follows a read: a
+  DONE 0 with no line busy must be followed by a ring start (the retry) or a
+  rail drop within 8,400 cycles, or come within 16 cycles of a ring stop. It
+  cannot see the fault manager's answer, so any ring stop opens that
+  16-cycle allowance, and it treats a replica ring start as a retry, since
+  the replica's ring also runs while it tracks.
+- The proof that no phase gets two boost starts in one boost interval
+  (`boost_once` in the pending trigger proof) holds by k-induction, but no
+  task of `make formal` reaches a second start under one boost. A bounded
+  search on a copy with the earlier rule, outside CI, found the violation at
+  step 8.
 - The specification gives no cycle count from the sample that raises a
   protection cause to the stage enables falling, so the `protect` tests
   accept the fall 2 to 4 cycles after that cycle (the design takes 2). It
