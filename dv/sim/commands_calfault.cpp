@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "commands.h"
+#include "scenario_steps.h"
 #include "session.h"
 
 namespace mrt::sim {
@@ -46,14 +47,7 @@ constexpr double kFreezeBandC = 5.0;
 
 uint64_t to_ps(double seconds) { return static_cast<uint64_t>(std::llround(seconds * 1e12)); }
 
-std::string line_name(int line) { return line == kReplicaLine ? "replica" : "phase " + std::to_string(line); }
-
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
-
-std::string describe(const LogEntry& entry) {
-  return format("source %d index %d cause %d action %d repeats %d, read at %.3f us", entry.source, entry.index,
-                entry.cause, entry.action, entry.repeats, ps_to_us(entry.seen_ps));
-}
 
 int field_lsb(const std::string& reg, const std::string& field) {
   const RegisterMap& map = RegisterMap::instance();
@@ -66,89 +60,12 @@ uint32_t read_field(Session& session, const std::string& reg, const std::string&
   return session.field_of(reg, field, word);
 }
 
-std::vector<LogEntry> line_entries(Session& session, int line, uint64_t after_ps = 0) {
-  std::vector<LogEntry> entries;
-  for (const auto& entry : session.log()) {
-    if (entry.source == kSourceLine && entry.index == line && entry.seen_ps >= after_ps) entries.push_back(entry);
-  }
-  return entries;
-}
-
-void print_header(Session& session, const std::string& scenario) {
-  const SimOptions& options = session.options();
-  std::ostream& out = session.report().out();
-  out << "mrt_sim calfault " << scenario << ": " << options.phases << " phases, " << options.vin << " V in, "
-      << options.vout << " V out, " << options.fsw / 1e3 << " kHz, seed " << options.seed << "\n";
-  out << "design: " << dut_build_info() << "\n";
-  if (!session.ready()) return;
-  const double temp = session.bench().temperature_c();
-  out << "line     process  insertion  ideal trim at " << temp << " C\n";
-  for (int line = 0; line < kNumLines; ++line) {
-    const DelayLine& model = session.bench().line(line);
-    out << format("%-8s %6.3f  %6.1f ps   %2d\n", line_name(line).c_str(), model.process_factor(), model.insertion_ps(),
-                  model.ideal_trim(temp));
-  }
-  for (const auto& fault : options.faults) out << "inject " << fault.text << "\n";
-  for (const auto& delay : options.line_delays) {
-    out << format("line %d process factor %.3f%s\n", delay.line, delay.factor,
-                  delay.has_time ? format(" from %.1f us", delay.time_s * 1e6).c_str() : "");
-  }
-  out.flush();
-}
-
-bool begin(Session& session, const std::string& scenario) {
-  print_header(session, scenario);
-  if (!session.ready()) {
-    session.report().fail("design", session.not_ready_reason());
-    return false;
-  }
-  session.report().out() << "reset for " << kResetEdges << " cycles\n";
-  session.bench().reset(kResetEdges);
-  const bool configured = session.configure(session.settings(true));
-  session.enable_rail();
-  return configured;
-}
-
 bool run_until_true(Session& session, uint64_t deadline_ps, const std::function<bool()>& done, uint64_t poll_ps = kPollPs) {
   while (!done()) {
     if (session.bench().now_ps() >= deadline_ps) return false;
     session.run_until(std::min(deadline_ps, session.bench().now_ps() + kStepPs), poll_ps);
   }
   return true;
-}
-
-void power_good_check(Session& session, uint64_t budget_ps) {
-  const uint64_t rise = session.bench().rail().pgood_rise_ps();
-  std::vector<std::string> misses;
-  if (rise == 0) {
-    misses.push_back("pgood_o never rose");
-  } else if (rise - session.rail_enable_ps() > budget_ps) {
-    misses.push_back(format("pgood_o rose %.1f us after rail enable, over %.0f us", ps_to_us(rise - session.rail_enable_ps()),
-                            ps_to_us(budget_ps)));
-  }
-  session.report().check("power good", misses.empty(),
-                         rise == 0 ? "never" : format("rose %.1f us after rail enable", ps_to_us(rise - session.rail_enable_ps())),
-                         misses);
-}
-
-void on_time_check(Session& session, const std::string& name, uint64_t from_ps, uint64_t to_ps, uint32_t skip) {
-  std::vector<std::string> misses;
-  double worst = 0.0;
-  int count = 0;
-  for (int phase = 0; phase < session.enabled_phases(); ++phase) {
-    if (bit(skip, phase)) continue;
-    const OnTimeStats stats = session.score_on_time(phase, from_ps, to_ps);
-    count += stats.count;
-    worst = std::max({worst, std::fabs(stats.min_error), std::fabs(stats.max_error)});
-    if (stats.count < kMinScoredPulses) {
-      misses.push_back(format("phase %d has %d fine pulses to score, %d coarse", phase, stats.count, stats.coarse_pulses));
-    }
-    for (const auto& miss : stats.misses) misses.push_back(miss);
-  }
-  session.report().check(name, misses.empty(),
-                         format("%d fine pulses, worst %.3f fine LSB against +/-%.0f, from %.1f us to %.1f us", count,
-                                worst, kOnTimeLimitLsb, ps_to_us(from_ps), ps_to_us(to_ps)),
-                         misses);
 }
 
 // Calibration settings as written, for the attempt prediction
@@ -245,7 +162,7 @@ void give_up_check(Session& session, const std::string& name, const std::vector<
     const int action = repeats == kAttemptsToGiveUp ? give_up_action : kActionRetry;
     const int cause = causes[index];
     if ((cause >= 0 && entry.cause != cause) || entry.repeats != repeats || entry.action != action) {
-      misses.push_back(format("entry %d: %s, expected cause %d action %d repeats %d", repeats, describe(entry).c_str(),
+      misses.push_back(format("entry %d: %s, expected cause %d action %d repeats %d", repeats, describe_log_entry(entry).c_str(),
                               cause, action, repeats));
     }
 
@@ -323,7 +240,7 @@ void no_other_cause_check(Session& session, int line, uint64_t judged_from = 0) 
       passed_later = session.first_bit_set(session.cal_results(), field_lsb("CAL_RESULT", "PASSED") + entry.index,
                                            entry.seen_ps) != 0;
     }
-    if (!passed_later) misses.push_back("other cause: " + describe(entry));
+    if (!passed_later) misses.push_back("other cause: " + describe_log_entry(entry));
   }
   session.report().check("cause log", misses.empty(), format("%zu entries", session.log().size()), misses);
 }
@@ -358,7 +275,7 @@ int scenario_sar_rail(Session& session) {
                       model.ring_count(0, temp), model.ring_count(kTrimMid, temp), model.ring_count(kLastCode, temp),
                       cal.target, predicted.code, predicted.cause));
 
-  const std::vector<LogEntry> entries = line_entries(session, line);
+  const std::vector<LogEntry> entries = line_log_entries(session, line);
   give_up_check(session, "SAR rail retries and give-up", entries,
                 std::vector<int>(kAttemptsToGiveUp, kCauseSarRail), kActionCoarseOnly);
   table_check(session, line, kCauseSarRail, predicted.code, true);
@@ -383,11 +300,11 @@ int scenario_sar_rail(Session& session) {
   others_passed_check(session, 1u << line);
   no_other_cause_check(session, line);
 
-  power_good_check(session, kPgoodBudgetPs);
+  check_power_good(session, kPgoodBudgetPs);
   if (pgood == 0) {
     report.fail("on-time", "power good never rose, so no regulated pulse to score");
   } else {
-    on_time_check(session, "on-time of the other phases", pgood, bench.now_ps(), 1u << line);
+    check_all_on_time(session, "on-time of the other phases", pgood, bench.now_ps(), 1u << line);
   }
   session.common_checks(pgood);
   return report.finish();
@@ -437,7 +354,7 @@ int scenario_replica(Session& session) {
   // A startup attempt can fail on a ramp and pass on its retry, so only the
   // entries from the fault on, or from the first pass for a drift, are judged
   const uint64_t judged_from = kind == ReplicaFault::kNonmono ? 0 : kind == ReplicaFault::kNone ? first_pass : inject;
-  const std::vector<LogEntry> entries = line_entries(session, kReplicaLine, judged_from);
+  const std::vector<LogEntry> entries = line_log_entries(session, kReplicaLine, judged_from);
   const uint64_t pgood = bench.rail().pgood_rise_ps();
   const double tsw_ps = session.tsw_ps();
   report.out() << format("replica: %zu entries from %.3f us, calibration settings target %d, drift bound %d, tracking threshold %d\n",
@@ -543,7 +460,7 @@ int scenario_replica(Session& session) {
     if (entries.empty()) misses.push_back("no replica cause logged");
     for (const auto& entry : entries) {
       if (entry.cause != kCauseDrift || entry.action != kActionRetry || entry.repeats != 1) {
-        misses.push_back("unexpected entry: " + describe(entry));
+        misses.push_back("unexpected entry: " + describe_log_entry(entry));
         continue;
       }
       if (!entry.has_line_words || session.field_of("CAL_TABLE[8]", "RETRIES", entry.table_word) != 0 ||
@@ -641,10 +558,10 @@ int scenario_replica(Session& session) {
     to = std::min(to, end);
     report.out() << format("on-time scored from %.1f us (%.1f C) to %.1f us (%.1f C)\n", ps_to_us(from), temp, ps_to_us(to),
                            bench.temperature_at(to));
-    on_time_check(session, "on-time", from, to, 0);
+    check_all_on_time(session, "on-time", from, to, 0);
   }
   no_other_cause_check(session, kReplicaLine, judged_from);
-  power_good_check(session, kPgoodBudgetPs);
+  check_power_good(session, kPgoodBudgetPs);
   session.common_checks(pgood);
   return report.finish();
 }
@@ -730,7 +647,7 @@ int scenario_pending(Session& session) {
                       on_bound, scored, passed_over, held, held_starts),
                misses);
 
-  power_good_check(session, kPgoodBudgetPs);
+  check_power_good(session, kPgoodBudgetPs);
   session.common_checks(pgood);
   return report.finish();
 }
@@ -982,11 +899,11 @@ int scenario_drain_stop(Session& session) {
       ++expected_entries;
       continue;
     }
-    log_misses.push_back("cause logged: " + describe(entry));
+    log_misses.push_back("cause logged: " + describe_log_entry(entry));
   }
   if (shutdown && expected_entries == 0) log_misses.push_back("no over-temperature shutdown logged");
   report.check("cause log", log_misses.empty(), format("%zu entries", session.log().size()), log_misses);
-  if (back) on_time_check(session, "on-time after the restart", pgood_again, bench.now_ps(), 0);
+  if (back) check_all_on_time(session, "on-time after the restart", pgood_again, bench.now_ps(), 0);
   session.common_checks(bench.rail().pgood_rise_ps());
   return report.finish();
 }
@@ -1011,7 +928,7 @@ int run_calfault(const SimOptions& options) {
     report.fail("scenario", "unknown scenario '" + scenario + "'");
     return report.finish();
   }
-  if (!begin(session, scenario)) return report.finish();
+  if (!begin_scenario(session, "calfault", scenario, true)) return report.finish();
   return runner(session);
 }
 

@@ -10,6 +10,7 @@
 
 #include "commands.h"
 #include "ring_watch.h"
+#include "scenario_steps.h"
 #include "session.h"
 
 namespace mrt::sim {
@@ -54,8 +55,6 @@ constexpr double kLowLoadA = 10.0;
 constexpr double kHighLoadA = 140.0;
 
 uint64_t to_ps(double seconds) { return static_cast<uint64_t>(std::llround(seconds * 1e12)); }
-
-std::string line_name(int line) { return line == kReplicaLine ? "replica" : "phase " + std::to_string(line); }
 
 int field_lsb_passed() {
   const RegisterMap& map = RegisterMap::instance();
@@ -103,50 +102,6 @@ int last_pulse_trim(Session& session, int phase, uint64_t before_ps) {
   return trim;
 }
 
-std::vector<LogEntry> line_entries(Session& session, int line) {
-  std::vector<LogEntry> entries;
-  for (const auto& entry : session.log()) {
-    if (entry.source == kSourceLine && entry.index == line) entries.push_back(entry);
-  }
-  return entries;
-}
-
-std::string describe(const LogEntry& entry) {
-  return format("source %d index %d cause %d action %d repeats %d, stamp %u us, read at %.3f us", entry.source,
-                entry.index, entry.cause, entry.action, entry.repeats, entry.time_us, ps_to_us(entry.seen_ps));
-}
-
-void print_header(Session& session, const std::string& scenario) {
-  const SimOptions& options = session.options();
-  std::ostream& out = session.report().out();
-  out << "mrt_sim corner " << scenario << ": " << options.phases << " phases, " << options.vin << " V in, "
-      << options.vout << " V out, " << options.fsw / 1e3 << " kHz, seed " << options.seed << "\n";
-  out << "design: " << dut_build_info() << "\n";
-  if (!session.ready()) return;
-  const double temp = session.bench().temperature_c();
-  out << "line     process  insertion  ideal trim at " << temp << " C\n";
-  for (int line = 0; line < kNumLines; ++line) {
-    const DelayLine& model = session.bench().line(line);
-    out << format("%-8s %6.3f  %6.1f ps   %2d\n", line_name(line).c_str(), model.process_factor(),
-                  model.insertion_ps(), model.ideal_trim(temp));
-  }
-  for (const auto& fault : options.faults) out << "inject " << fault.text << "\n";
-  out.flush();
-}
-
-bool begin(Session& session, const std::string& scenario, bool sharing_off) {
-  print_header(session, scenario);
-  if (!session.ready()) {
-    session.report().fail("design", session.not_ready_reason());
-    return false;
-  }
-  session.report().out() << "reset for " << kResetEdges << " cycles\n";
-  session.bench().reset(kResetEdges);
-  const bool configured = session.configure(session.settings(sharing_off));
-  session.enable_rail();
-  return configured;
-}
-
 // Run in short steps until a condition holds; false at the deadline
 bool run_until_true(Session& session, uint64_t deadline_ps, const std::function<bool()>& done,
                     uint64_t step_ps = kFineStepPs) {
@@ -155,22 +110,6 @@ bool run_until_true(Session& session, uint64_t deadline_ps, const std::function<
     session.run_until(std::min(deadline_ps, session.bench().now_ps() + step_ps), kPollPs);
   }
   return true;
-}
-
-void power_good_check(Session& session, uint64_t budget_ps) {
-  const uint64_t rise = session.bench().rail().pgood_rise_ps();
-  std::vector<std::string> misses;
-  if (rise == 0) {
-    misses.push_back("pgood_o never rose");
-  } else if (budget_ps > 0 && rise - session.rail_enable_ps() > budget_ps) {
-    misses.push_back(format("pgood_o rose %.1f us after rail enable, over %.0f us", ps_to_us(rise - session.rail_enable_ps()),
-                            ps_to_us(budget_ps)));
-  }
-  session.report().check("power good", misses.empty(),
-                         rise == 0 ? "never"
-                                   : format("rose %.1f us after rail enable%s", ps_to_us(rise - session.rail_enable_ps()),
-                                            budget_ps > 0 ? format(" (limit %.0f us)", ps_to_us(budget_ps)).c_str() : ""),
-                         misses);
 }
 
 void on_time_check(Session& session, const std::string& name, int phase, uint64_t from_ps, uint64_t to_ps) {
@@ -185,26 +124,6 @@ void on_time_check(Session& session, const std::string& name, int phase, uint64_
                                 "from %.1f us to %.1f us",
                                 phase, stats.count, stats.mean_error, stats.min_error, stats.max_error, kOnTimeLimitLsb,
                                 stats.coarse_pulses, ps_to_us(from_ps), ps_to_us(to_ps)),
-                         misses);
-}
-
-void all_on_time_check(Session& session, const std::string& name, uint64_t from_ps, uint64_t to_ps, uint32_t skip = 0) {
-  std::vector<std::string> misses;
-  double worst = 0.0;
-  int count = 0;
-  for (int phase = 0; phase < session.enabled_phases(); ++phase) {
-    if (bit(skip, phase)) continue;
-    const OnTimeStats stats = session.score_on_time(phase, from_ps, to_ps);
-    count += stats.count;
-    worst = std::max({worst, std::fabs(stats.min_error), std::fabs(stats.max_error)});
-    if (stats.count < kMinScoredPulses) {
-      misses.push_back(format("phase %d has %d fine pulses to score, %d coarse", phase, stats.count, stats.coarse_pulses));
-    }
-    for (const auto& miss : stats.misses) misses.push_back(miss);
-  }
-  session.report().check(name, misses.empty(),
-                         format("%d fine pulses, worst %.3f fine LSB against +/-%.0f, from %.1f us to %.1f us", count,
-                                worst, kOnTimeLimitLsb, ps_to_us(from_ps), ps_to_us(to_ps)),
                          misses);
 }
 
@@ -308,15 +227,15 @@ int scenario_boundary(Session& session) {
   report.check("boundary codes", misses.empty(), "every line passes its first attempt on its placed code", misses);
 
   std::vector<std::string> log_misses = session.cause_log_misses();
-  for (const auto& entry : session.log()) log_misses.push_back("cause logged: " + describe(entry));
+  for (const auto& entry : session.log()) log_misses.push_back("cause logged: " + describe_log_entry(entry));
   report.check("no cause", log_misses.empty(), format("%zu log entries", session.log().size()), log_misses);
 
-  power_good_check(session, 0);
+  check_power_good(session, 0);
   const uint64_t pgood = bench.rail().pgood_rise_ps();
   if (pgood == 0) {
     report.fail("on-time", "power good never rose, so no regulated pulse to score");
   } else {
-    all_on_time_check(session, "on-time", pgood, bench.now_ps());
+    check_all_on_time(session, "on-time", pgood, bench.now_ps());
   }
   session.common_checks(pgood);
   return report.finish();
@@ -365,14 +284,14 @@ int scenario_ring_stop_window(Session& session) {
                place_misses);
 
   // Cause, three retries and the give-up
-  const std::vector<LogEntry> entries = line_entries(session, line);
+  const std::vector<LogEntry> entries = line_log_entries(session, line);
   std::vector<std::string> misses;
   for (size_t index = 0; index < entries.size() && index < kAttemptsToGiveUp; ++index) {
     const LogEntry& entry = entries[index];
     const int repeats = static_cast<int>(index) + 1;
     const int action = repeats == kAttemptsToGiveUp ? kActionCoarseOnly : kActionRetry;
     if (entry.cause != kCauseRingStopped || entry.repeats != repeats || entry.action != action) {
-      misses.push_back(format("entry %d: %s, expected cause %d action %d repeats %d", repeats, describe(entry).c_str(),
+      misses.push_back(format("entry %d: %s, expected cause %d action %d repeats %d", repeats, describe_log_entry(entry).c_str(),
                               kCauseRingStopped, action, repeats));
     }
   }
@@ -423,11 +342,11 @@ int scenario_ring_stop_window(Session& session) {
 
   std::vector<std::string> log_misses = session.cause_log_misses();
   for (const auto& entry : session.log()) {
-    if (!(entry.source == kSourceLine && entry.index == line)) log_misses.push_back("other cause: " + describe(entry));
+    if (!(entry.source == kSourceLine && entry.index == line)) log_misses.push_back("other cause: " + describe_log_entry(entry));
   }
   report.check("cause log", log_misses.empty(), format("%zu entries", session.log().size()), log_misses);
 
-  power_good_check(session, kPgoodBudgetPs);
+  check_power_good(session, kPgoodBudgetPs);
   session.common_checks(pgood);
   return report.finish();
 }
@@ -570,11 +489,11 @@ int scenario_oc_phase(Session& session) {
     const LogEntry& entry = session.log()[index];
     if (entry.source != kSourceRail || entry.cause != kCausePhaseOvercurrent || entry.index != phase ||
         entry.action != kActionLogged) {
-      held_misses.push_back("unexpected entry while held: " + describe(entry));
+      held_misses.push_back("unexpected entry while held: " + describe_log_entry(entry));
       continue;
     }
     if (softstart == 0 || entry.seen_ps < softstart) {
-      held_misses.push_back("answered before the rail entered SOFTSTART: " + describe(entry));
+      held_misses.push_back("answered before the rail entered SOFTSTART: " + describe_log_entry(entry));
     }
     if (in_run(entry.time_us, 0) == nullptr && held_misses.size() < 10) {
       held_misses.push_back(format("entry stamped %u us lies in no run of %u sets over the limit", entry.time_us, count));
@@ -615,7 +534,7 @@ int scenario_oc_phase(Session& session) {
   if (hiccup == nullptr) {
     response_misses.push_back("no overcurrent entry with action hiccup after the switch");
   } else {
-    if (hiccup->index != phase) response_misses.push_back("hiccup entry names another phase: " + describe(*hiccup));
+    if (hiccup->index != phase) response_misses.push_back("hiccup entry names another phase: " + describe_log_entry(*hiccup));
     if (due == nullptr) {
       response_misses.push_back("no run of sets over the limit after the commit, yet a hiccup was taken");
     } else if (in_run(hiccup->time_us, committed) != due) {
@@ -900,7 +819,7 @@ int scenario_shed_addback(Session& session, bool time_health) {
 
   // No cause for the aborted attempts, and on-time while back
   std::vector<std::string> log_misses = session.cause_log_misses();
-  for (const auto& entry : session.log()) log_misses.push_back("cause logged: " + describe(entry));
+  for (const auto& entry : session.log()) log_misses.push_back("cause logged: " + describe_log_entry(entry));
   report.check("no cause", log_misses.empty(), format("%zu log entries", session.log().size()), log_misses);
   for (const auto& event : events) {
     if (event.return_ps == 0) continue;
@@ -984,18 +903,18 @@ int scenario_retry_addback(Session& session) {
 
   // One failed attempt, then a retry that passes
   std::vector<std::string> log_misses = session.cause_log_misses();
-  const std::vector<LogEntry> entries = line_entries(session, phase);
+  const std::vector<LogEntry> entries = line_log_entries(session, phase);
   if (entries.size() != 1 || entries[0].action != kActionRetry || entries[0].repeats != 1) {
     log_misses.push_back(format("%zu entries for line %d, expected one retry with repeats 1", entries.size(), phase));
   }
   for (const auto& entry : session.log()) {
-    if (!(entry.source == kSourceLine && entry.index == phase)) log_misses.push_back("other cause: " + describe(entry));
+    if (!(entry.source == kSourceLine && entry.index == phase)) log_misses.push_back("other cause: " + describe_log_entry(entry));
   }
   uint32_t table = 0;
   session.read("CAL_TABLE[" + std::to_string(phase) + "]", table);
   if (session.field_of("CAL_TABLE[0]", "PASSED", table) != 1) log_misses.push_back("CAL_TABLE.PASSED is 0 at the end");
   report.check("retry passes", log_misses.empty(),
-               entries.empty() ? "no entry" : "failure: " + describe(entries[0]), log_misses);
+               entries.empty() ? "no entry" : "failure: " + describe_log_entry(entries[0]), log_misses);
 
   // Coarse-only at once while the attempt runs, fine mode after its pass
   std::vector<std::string> return_misses;
@@ -1142,12 +1061,12 @@ int scenario_shed_drift(Session& session) {
     }
   }
   report.check("trim tracking", follow.empty(), format("replica moved %+d from power good", replica_total), follow);
-  all_on_time_check(session, "on-time over time", pgood, end, 1u << phase);
+  check_all_on_time(session, "on-time over time", pgood, end, 1u << phase);
 
   // A drifting line can fail a bracket, but its retry must pass
   std::vector<std::string> log_misses = session.cause_log_misses();
   for (const auto& entry : session.log()) {
-    if (entry.source != kSourceLine) log_misses.push_back("cause logged: " + describe(entry));
+    if (entry.source != kSourceLine) log_misses.push_back("cause logged: " + describe_log_entry(entry));
   }
   report.check("cause log", log_misses.empty(), format("%zu log entries", session.log().size()), log_misses);
   retry_pass_check(session, end);
@@ -1169,7 +1088,7 @@ void retry_pass_check(Session& session, uint64_t end_ps) {
     const LogEntry& entry = session.log()[index];
     if (entry.source != kSourceLine) continue;
     const int line = entry.index;
-    std::string detail = describe(entry);
+    std::string detail = describe_log_entry(entry);
     if (entry.has_line_words) {
       const uint32_t code = session.field_of("CAL_TABLE[0]", "CODE", entry.table_word);
       const uint32_t count_k = session.field_of("CAL_COUNT[0]", "COUNT_K", entry.count_word);
@@ -1193,7 +1112,7 @@ void retry_pass_check(Session& session, uint64_t end_ps) {
     for (size_t later = index + 1; later < session.log().size(); ++later) {
       const LogEntry& next = session.log()[later];
       if (next.source == kSourceLine && next.index == line) {
-        if (next.repeats == entry.repeats + 1) misses.push_back("retry failed too: " + describe(next));
+        if (next.repeats == entry.repeats + 1) misses.push_back("retry failed too: " + describe_log_entry(next));
         break;
       }
     }
@@ -1261,7 +1180,7 @@ int run_corner(const SimOptions& options) {
     report.fail("scenario", "unknown scenario '" + scenario + "'");
     return report.finish();
   }
-  if (!begin(session, scenario, true)) return report.finish();
+  if (!begin_scenario(session, "corner", scenario, true)) return report.finish();
   return runner(session);
 }
 

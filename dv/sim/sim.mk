@@ -47,6 +47,7 @@ CORE_SOURCES += $(SIM_DIR)/commands_corner.cpp
 CORE_SOURCES += $(SIM_DIR)/commands_boost.cpp
 CORE_SOURCES += $(SIM_DIR)/commands_protect.cpp
 CORE_SOURCES += $(SIM_DIR)/commands_calfault.cpp
+CORE_SOURCES += $(SIM_DIR)/scenario_steps.cpp
 CORE_SOURCES += $(SIM_DIR)/rail_stops.cpp
 HEADERS := $(wildcard $(SIM_DIR)/*.h)
 MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp $(MODEL_CPP),$(SIM_DIR)/model_none.cpp)
