@@ -40,7 +40,8 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
 - Voltage loop with a carry-save PID (integrator clamp and freeze), a
   two-term synthetic ramp and a hold-off trigger, sample to PWM in 6 cycles.
 - Round-robin sequencer with a pending trigger that only a start clears,
-  minimum off-time, boost overlap, and phase add and shed with hysteresis.
+  minimum off-time, boost overlap with one boost start per phase in each
+  boost interval, and phase add and shed with hysteresis.
   One take-out state per phase serves shedding and PHASE_EN alike, so
   PHASE_EN can change while the rail runs and no pulse is ever cut.
 - On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, rounded to
@@ -52,10 +53,10 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
   LSB between pulses.
 - Fault manager with a 16-entry cause log, three retries, coarse-only
   fallback with a background recovery attempt on the line (its retries a
-  window or two apart, so a phase recovers from a transient stop), tracking
-  freeze,
-  and latch, shutdown or hiccup responses to overvoltage, undervoltage,
-  overcurrent and over-temperature.
+  window or two apart and kept through a hiccup or a shutdown, so a phase
+  recovers from a transient stop), tracking freeze, and latch, shutdown or
+  hiccup responses to overvoltage, undervoltage, overcurrent and
+  over-temperature.
 - Current sense with offset and gain correction, a sharing loop and
   telemetry.
 - APB4 registers with shadow groups applied at safe points, and a C header
