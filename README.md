@@ -141,7 +141,7 @@ with it. The targets are the requirements' figures.
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV and 20 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, with boost held for 0.40 us, or 8.0 us with OFF at 5 mV; 40.61 mV with and without at 300 kHz, held for 0.28 us and 0.32 us, and 27.1 mV overshoot | | `make test` (`top_boost_step`, `top_boost_step_held`, `top_boost_step_shed`, `top_boost_step_shed_on40`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
-| Line and branch coverage of the RTL | 96.4 % of lines, 96.6 % of branches over 181 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 96.5 % of lines, 96.5 % of branches over 185 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 112 of 112 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone | 31 min 54 s on this machine's 8 cores, with every check passed | about 30 min | `.ci/run` |
