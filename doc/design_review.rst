@@ -362,3 +362,14 @@ is not written yet says so.
      - low
      - None here.
      - None, listed in the known issues
+   * - R31
+     - The replica passes at 30, tracks to 38, is refused at 39 with replica
+       drift, and its retry passes at 39. The pass re-bases tracking at 39,
+       but the phases have had eight deltas, not nine, and stay one code
+       behind the replica for good.
+     - medium
+     - The replica keeps the code that the phases follow. A pass after an
+       earlier one since OFF queues the difference to the phases as deltas,
+       one per cycle, through the usual hand-off between pulses.
+     - ``top_replica_drift`` (phases follow the replica, DRIFT_BOUND 1),
+       ``tb_cal_replica_drift``

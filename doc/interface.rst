@@ -1324,6 +1324,15 @@ or not, whether it was shed or its PHASE_EN bit cleared. The first window
 after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
 on a rail, raises replica drift.
 
+The phases follow the replica's code. A replica pass moves tracking to its
+own code, and when the replica has passed before since the rail left OFF,
+the difference between the new code and the code that the phases last
+followed is queued too, one delta per cycle from the cycle after the pass,
+to the same phases as a tracking step. For example, a replica that passes at
+30, tracks to 38, is refused at 39 with replica drift and passes its retry at
+39 gives the phases one more delta up. The first pass after OFF only sets the
+code, because the phases calibrate in the same startup.
+
 A tracking failure (a measurement glitch or replica drift) writes the
 replica's CAL_TABLE entry with its cause, which clears PASSED. Tracking
 needs PASSED, so the replica stops tracking at its failure and resumes only

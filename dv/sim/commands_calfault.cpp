@@ -507,8 +507,9 @@ int scenario_replica(Session& session) {
   const uint64_t failed = entries.empty() ? 0 : entries.front().seen_ps;
   uint64_t quiet_to = end;
   if (!gives_up && failed != 0) {
+    // The read that shows the pass can come after the first catch-up delta
     quiet_to = session.first_bit_set(session.cal_results(), field_lsb("CAL_RESULT", "PASSED") + kReplicaLine, failed);
-    if (quiet_to == 0) quiet_to = end;
+    quiet_to = quiet_to == 0 ? end : quiet_to - std::min(quiet_to, kLogSlackPs);
   }
   const uint64_t quiet_from = failed + static_cast<uint64_t>(tsw_ps) + kLogSlackPs;
   std::vector<std::string> trim_misses;
@@ -529,6 +530,56 @@ int scenario_replica(Session& session) {
                format("no fine-mode phase trim change from %.3f us to %.3f us, %d deltas before", ps_to_us(quiet_from),
                       ps_to_us(quiet_to), earlier_steps),
                trim_misses);
+
+  // Every phase follows the replica's code, across its passing retries too:
+  // from the startup to the end each fine phase moves as far as the replica
+  if (!gives_up) {
+    std::vector<std::string> follow_misses;
+    const uint64_t settle = 2 * static_cast<uint64_t>(tsw_ps) + kLogSlackPs;
+    auto trim_at = [&](int line, uint64_t time_ps) {
+      int code = kTrimMid;
+      for (const auto& change : bench.pulses().trim_changes()) {
+        if (change.line == line && change.time_ps <= time_ps) code = change.to;
+      }
+      return code;
+    };
+    uint64_t from = pgood;
+    uint64_t last_step = 0;
+    for (const auto& change : bench.pulses().trim_changes()) {
+      if (change.line != kReplicaLine) continue;
+      if (change.time_ps <= from && change.time_ps + settle > from) from = change.time_ps + settle;
+      last_step = change.time_ps;
+    }
+    if (pgood == 0) follow_misses.push_back("power good never rose");
+    if (last_step + settle > end) follow_misses.push_back("the replica moved within two periods of the end");
+    const auto& results = session.cal_results();
+    if (results.empty() || !bit(results.back().word, field_lsb("CAL_RESULT", "PASSED") + kReplicaLine)) {
+      follow_misses.push_back("the replica has not passed at the end of the run");
+    }
+    const int moved = replica_code_at(end) - replica_code_at(from);
+    int scored = 0;
+    for (int phase = 0; phase < session.enabled_phases() && pgood != 0; ++phase) {
+      bool own_attempt = false;
+      for (const auto& change : bench.pulses().trim_changes()) {
+        if (change.line == phase && change.time_ps > from && !change.phase_fine) own_attempt = true;
+      }
+      const int start = trim_at(phase, from);
+      const int expected = std::clamp(start + moved, 0, kLastCode);
+      if (own_attempt) {
+        follow_misses.push_back(format("phase %d left fine mode after %.3f us", phase, ps_to_us(from)));
+        continue;
+      }
+      ++scored;
+      if (trim_at(phase, end) != expected) {
+        follow_misses.push_back(format("phase %d trim %d at the end, %d at %.3f us plus the replica's %+d gives %d", phase,
+                                       trim_at(phase, end), start, ps_to_us(from), moved, expected));
+      }
+    }
+    report.check("phases follow the replica", follow_misses.empty(),
+                 format("replica %d at %.3f us and %d at the end, %d phases scored", replica_code_at(from),
+                        ps_to_us(from), replica_code_at(end), scored),
+                 follow_misses);
+  }
 
   // The freeze must be observable: at the replica's code before the failure
   // the model's count moves past the tracking threshold by the end of the run

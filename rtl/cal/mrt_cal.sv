@@ -243,6 +243,7 @@ module mrt_cal
         .cal_cfg_i          (cal_cfg_i),
         .enable_i           (track_enable),
         .freeze_i           (fault_cal_i.track_freeze),
+        .rail_off_i         (ctrl_rail_off),
         .sar_req_i          (sar_trim_req[ReplicaLine]),
         .sar_code_i         (sar_trim_code[ReplicaLine]),
         .pass_i             (sar_pass[ReplicaLine]),

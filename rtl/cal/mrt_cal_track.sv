@@ -11,6 +11,7 @@ module mrt_cal_track
     // verilator lint_on UNUSEDSIGNAL
     input  logic                  enable_i,
     input  logic                  freeze_i,
+    input  logic                  rail_off_i,
     input  logic                  sar_req_i,
     input  logic     [ TrimW-1:0] sar_code_i,
     input  logic                  pass_i,
@@ -103,6 +104,12 @@ module mrt_cal_track
   logic signed  [OffsetW-1:0] track_offset_down_q;
   logic signed  [OffsetW-1:0] track_bound;
   logic                       track_drift;
+
+  // Code that the phases follow
+  logic         [  TrimW-1:0] follow_code_q;
+  logic                       follow_valid_q;
+  logic                       follow_up;
+  logic                       follow_down;
 
   // Outputs
   logic                       track_step_up_q;
@@ -364,6 +371,33 @@ module mrt_cal_track
     end
   end
 
+  // Catch the phases up with a pass that moved the replica's code
+  // A retry after a tracking failure passes at a code that the phases never
+  // followed, so the difference goes out one delta per cycle. The first pass
+  // after OFF only sets the code, because every phase calibrates with it.
+  assign follow_up = enable_i && !freeze_i && !sar_req_i && !track_step && follow_valid_q &&
+      (follow_code_q < track_trim_q);
+  assign follow_down = enable_i && !freeze_i && !sar_req_i && !track_step && follow_valid_q &&
+      (follow_code_q > track_trim_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_code_q  <= TrimMid;
+      follow_valid_q <= 1'b0;
+    end else begin
+      if (pass_i && !follow_valid_q) begin
+        follow_code_q <= sar_code_i;
+      end else if ((track_step && track_raise_q) || follow_up) begin
+        follow_code_q <= follow_code_q + 1'b1;
+      end else if (track_step || follow_down) begin
+        follow_code_q <= follow_code_q - 1'b1;
+      end
+      if (rail_off_i || pass_i) begin
+        follow_valid_q <= !rail_off_i;
+      end
+    end
+  end
+
   // Register the events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,8 +405,8 @@ module mrt_cal_track
       track_step_down_q <= 1'b0;
       track_fail_q      <= 1'b0;
     end else begin
-      track_step_up_q   <= track_step && track_raise_q;
-      track_step_down_q <= track_step && !track_raise_q;
+      track_step_up_q   <= (track_step && track_raise_q) || follow_up;
+      track_step_down_q <= (track_step && !track_raise_q) || follow_down;
       track_fail_q      <= track_fail;
     end
   end

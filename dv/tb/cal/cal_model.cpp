@@ -269,6 +269,7 @@ void Model::reset_seen(CalBench& bench) {
   give_up_at_.fill(0);
   held_.fill(false);
   drop_due_.fill(0);
+  follow_valid_ = false;
 }
 
 void Model::observe(CalBench& bench) {
@@ -288,6 +289,7 @@ void Model::observe(CalBench& bench) {
     awaiting_answer_.fill(false);
     fail_at_once_.fill(false);
     fail_off_.fill(false);
+    follow_valid_ = false;
     prev_rail_ = sampled.rail_state;
     for (int line = 0; line < kLines; ++line) {
       if (lines_[line].trims.back().second != out.trim[line]) lines_[line].trims.push_back({now, out.trim[line]});
@@ -365,7 +367,10 @@ void Model::observe(CalBench& bench) {
   }
 
   // Note every reason to start an attempt
-  if (sampled.rail_state == kRailOff) started_since_off_ = 0;
+  if (sampled.rail_state == kRailOff) {
+    started_since_off_ = 0;
+    follow_valid_ = false;
+  }
   for (int line = 0; line < kLines; ++line) {
     const bool phase_line = line < kPhases;
     const bool at_once = bit(sampled.retry, line) && retry_due_[line] != 0;
@@ -521,6 +526,14 @@ void Model::on_result(CalBench& bench, int line) {
     record.deltas_since_pass = 0;
     if (line < kPhases) queued_[line] = 0;
     if (line == kReplica) {
+      // A pass after an earlier one since OFF hands the phases the codes
+      // they never followed, one delta each
+      if (follow_valid_) {
+        const int direction = out.trim[line] > follow_code_ ? 1 : -1;
+        for (int step = follow_code_; step != out.trim[line]; step += direction) queue_deltas(bench, direction);
+      }
+      follow_code_ = out.trim[line];
+      follow_valid_ = bench.sampled().rail_state != kRailOff;
       tracking_ = true;
       frozen_ = false;
       track_code_ = out.trim[line];
@@ -909,6 +922,7 @@ void Model::check_trims(CalBench& bench) {
     replica_moves_.push_back({bench.cycle(), replica_change});
     steps_.push_back({bench.cycle(), replica_change, out.trim[kReplica]});
     if (tracking_ && !frozen_) queue_deltas(bench, replica_change);
+    follow_code_ += replica_change;
     tracking_check.score(tracking_ && !frozen_ && std::abs(replica_change) == 1,
                          where(kReplica) + text("replica trim %lld -> %lld outside tracking", prev.trim[kReplica],
                                                 out.trim[kReplica]));

@@ -156,6 +156,8 @@ class Model {
   bool frozen_ = false;
   int track_code_ = 32;
   int track_base_ = 32;
+  int follow_code_ = 32;
+  bool follow_valid_ = false;
   int64_t track_next_window_ = 0;
   bool has_partner_ = false;
   Span partner_{};

@@ -210,12 +210,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   enabled lines, and once bit 5 is set again in regulation the phase
   switches coarse-only with a working line until it is next taken out or
   calibrated through CAL_CTRL.
-- A replica retry that passes re-bases the calibrated code at its own pass
-  code, and the difference from the last tracked code is never queued to
-  the phases. For example, the replica passes at 30 with DRIFT_BOUND 8,
-  tracks to 38, is refused at 39 with replica drift, and its retry passes
-  at 39. The phases have received eight deltas, not nine, and stay one code
-  behind the replica from then on.
 - A held retry of a coarse-only phase in rotation is timed from a window
   start, but the attempt's first step needs the trim at 32 before its ring
   enable, and a trim is never written during a pulse. At 1.5 MHz and 1.52 V
