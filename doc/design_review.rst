@@ -373,3 +373,14 @@ is not written yet says so.
        one per cycle, through the usual hand-off between pulses.
      - ``top_replica_drift`` (phases follow the replica, DRIFT_BOUND 1),
        ``tb_cal_replica_drift``
+   * - R32
+     - Line 5 stops for 20 us and its recovery retry is held. PHASE_EN bit 5
+       is cleared, so the phase drains and asks for its recalibration, which
+       the held retry absorbs. RAIL_EN is cleared before the retry starts,
+       which drops it, and nothing is left: after the next start and a set
+       of bit 5 the phase switches coarse-only with a working line.
+     - medium
+     - A take-out request stays pending until an attempt on its line passes
+       or gives up, and starts a fresh attempt once the line is free again.
+       It waits out LATCHED, where every answer is dropped.
+     - ``top_recal_after_drop``

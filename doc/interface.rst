@@ -1225,8 +1225,12 @@ with its retry count.
      - CAL_CTRL is written with START set (see Software calibration).
    * - Take-out
      - The sequencer's recalibration strobe for the phase, once the phase is
-       out of rotation with no pulse in progress and no start. An add strobe
-       before that cancels the request.
+       out of rotation with no pulse in progress and no start, its line is
+       free and the rail is not in LATCHED. The request stays pending until
+       an attempt on the line passes or gives up, and an add strobe cancels
+       it. A line that is calibrating, waiting for an answer or holding a
+       retry takes the request over, and if the rail drops that retry, the
+       request starts a fresh attempt once the line is free.
    * - Recovery
      - The fault manager's recovery strobe at a bad-pulse fallback (see
        Recovery of a degraded phase).

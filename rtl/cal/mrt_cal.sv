@@ -337,17 +337,20 @@ module mrt_cal
   end
 
   // Recalibrate a phase taken out of rotation once it is idle
-  // The request waits for the phase to leave rotation with no pulse, and an
-  // attempt already in progress or awaiting its answer stands for it.
+  // The request waits for the phase to leave rotation with no pulse and for
+  // its line to be free. It stays pending through the attempt and its retries
+  // until the line passes or gives up, so a retry that the rail drops starts
+  // the request again. It waits out LATCHED, where every answer is dropped and
+  // a dead line would otherwise restart at once.
   assign ctrl_recal_go = ctrl_recal_pending_q & ~seq_out_i.add & ~ctrl_in_rotation &
-      ~ontime_out_i.busy & ~seq_out_i.start & ~ctrl_line_taken;
+      ~ontime_out_i.busy & ~seq_out_i.start & ~ctrl_line_taken & {NumPhases{!ctrl_rail_latched}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_recal_pending_q <= '0;
     end else begin
       ctrl_recal_pending_q <= (ctrl_recal_pending_q | seq_out_i.recal) & ~seq_out_i.add &
-          ~ctrl_recal_go & ~ctrl_line_taken;
+          ~sar_pass[NumPhases-1:0] & ~fault_cal_i.give_up[NumPhases-1:0];
     end
   end
 

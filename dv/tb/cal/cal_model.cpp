@@ -269,6 +269,7 @@ void Model::reset_seen(CalBench& bench) {
   give_up_at_.fill(0);
   held_.fill(false);
   drop_due_.fill(0);
+  recal_pending_.fill(false);
   follow_valid_ = false;
 }
 
@@ -289,6 +290,7 @@ void Model::observe(CalBench& bench) {
     awaiting_answer_.fill(false);
     fail_at_once_.fill(false);
     fail_off_.fill(false);
+    recal_pending_.fill(false);
     follow_valid_ = false;
     prev_rail_ = sampled.rail_state;
     for (int line = 0; line < kLines; ++line) {
@@ -375,8 +377,18 @@ void Model::observe(CalBench& bench) {
     const bool phase_line = line < kPhases;
     const bool at_once = bit(sampled.retry, line) && retry_due_[line] != 0;
     const bool reason = (sampled.cal_start && bit(sampled.cal_mask, line)) || at_once ||
-                        (phase_line && (bit(sampled.recal, line) || bit(sampled.recover, line)));
+                        (phase_line && (bit(sampled.recal, line) || bit(sampled.recover, line) ||
+                                        recal_pending_[line]));
     if (reason) last_reason_[line] = now;
+
+    // A take-out request stands until its line passes or gives up
+    if (phase_line) {
+      if (bit(sampled.recal, line)) recal_pending_[line] = true;
+      if (bit(sampled.add, line) || bit(sampled.give_up, line) ||
+          (bit(out.result_valid, line) && out.cause[line] == kCauseNone)) {
+        recal_pending_[line] = false;
+      }
+    }
   }
 
   // Attempt starts

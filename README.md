@@ -201,15 +201,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   while the second retry is held.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
-- A take-out recalibration that finds its line holding a retry is absorbed
-  by that retry, and is lost if the retry is then dropped. For example,
-  line 5 stops for 20 us in regulation and its recovery retry is held,
-  PHASE_EN bit 5 is cleared so the phase drains and asks for its
-  recalibration, and RAIL_EN is cleared before the retry starts. The drop
-  leaves no request, the startup attempt of the next start covers only the
-  enabled lines, and once bit 5 is set again in regulation the phase
-  switches coarse-only with a working line until it is next taken out or
-  calibrated through CAL_CTRL.
 - A held retry of a coarse-only phase in rotation is timed from a window
   start, but the attempt's first step needs the trim at 32 before its ring
   enable, and a trim is never written during a pulse. At 1.5 MHz and 1.52 V
