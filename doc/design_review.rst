@@ -360,8 +360,8 @@ is not written yet says so.
        enable moves, which breaks the 4,160 to 8,320-cycle bound, or the trim
        is written during the pulse.
      - low
-     - None here.
-     - None, listed in the known issues
+     - See R33.
+     - See R33.
    * - R31
      - The replica passes at 30, tracks to 38, is refused at 39 with replica
        drift, and its retry passes at 39. The pass re-bases tracking at 39,
@@ -384,3 +384,16 @@ is not written yet says so.
        or gives up, and starts a fresh attempt once the line is free again.
        It waits out LATCHED, where every answer is dropped.
      - ``top_recal_after_drop``
+   * - R33
+     - A coarse-only pulse never launches its line, yet the rule that no trim
+       changes between a start and its pulse-done delays the trial codes of
+       its own background attempt. A window start inside a pulse (13 % of
+       them at 1.5 MHz and 1.52 V) holds the ring enable of a held retry
+       back, and a pulse in a window gap costs a trial one window.
+     - low
+     - The attempt of a coarse-only phase writes its codes at any time, and
+       only a pulse started in fine mode holds the trim. An attempt takes at
+       most 41,900 cycles, and a held retry enables its ring 3 or 4 edges
+       after its window start.
+     - ``top_retry_in_pulse_1m5``, the attempt-length and retry-ring
+       assertions of the calibration checker

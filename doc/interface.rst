@@ -1260,11 +1260,14 @@ Recovery of a degraded phase
 A bad-pulse fallback (see Bad pulses) puts the phase in coarse-only mode and
 starts an attempt on its line in the next cycle. The phase keeps switching
 in coarse-only mode while its ring runs, because a coarse-only phase never
-launches its line. Trial codes are written only between its pulses, because
-no trim may change between a start and its pulse-done. A code held back by a
-pulse past the settling before a window start is measured in the next window
-instead, so each code costs at most one extra window and the attempt cannot
-starve. The attempt reports its own cause, so a line that has stopped fails
+launches its line. Its attempt therefore writes the trial codes when it
+needs them, during a pulse too. Only a pulse that launches the line, that is
+one started in fine mode, holds the trim from its start to its pulse-done
+(see Trim hand-off). An attempt takes the same time in rotation as out of
+it, at most 41,900 cycles (104.75 µs) from its start to its result, and the
+ring of a held retry is enabled at the third edge after the window start that
+releases it, or at the fourth when the trim must first return to 32. The
+attempt reports its own cause, so a line that has stopped fails
 its health check as a stopped ring (cause 1) and one that runs away as a
 runaway ring (cause 2), and the usual retries follow, each held to the
 second window start after its answer (see Causes). A line that runs again
@@ -1361,11 +1364,11 @@ and dropped, and the trim stays at 0 or 63. No cause is raised for it.
 
 A phase that is calibrating applies no delta. Its queue is kept, emptied when
 the attempt passes or fails, and applied after an abort. SAR trial codes and
-results are written to a phase line only while the phase has no pulse in
-progress and no start, and is out of rotation or in coarse-only mode. For a
-phase in rotation in fine mode the trim therefore changes by at most one LSB
-at a time from its first start, never between a start and its pulse-done,
-and never by an attempt.
+results are written to a phase line while the phase is out of rotation or in
+coarse-only mode, except between the start and the pulse-done of a pulse
+that launches the line. For a phase in rotation in fine mode the trim
+therefore changes by at most one LSB at a time from its first start, never
+between a start and its pulse-done, and never by an attempt.
 
 A phase's line is *ready* when its ring is off, its synchronized end of
 pulse is low, it has no queued delta and no trim write is waiting. Readiness

@@ -28,30 +28,35 @@ module mrt_cal_chk
 );
 
   localparam int unsigned DevW = CountW + 2;
+  localparam int unsigned MaxAttemptCycles = 41900;
+  localparam int unsigned AgeW = $clog2(MaxAttemptCycles + 2);
 
-  cal_entry_t [ NumLines-1:0] chk_entry;
-  logic       [ NumLines-1:0] chk_busy_prev_q;
-  logic                       chk_track_prev_q;
-  logic                       chk_finished_q;
-  logic       [ NumLines-1:0] chk_fell;
-  logic       [ NumLines-1:0] chk_bracket;
-  logic       [NumPhases-1:0] chk_rotation;
-  logic       [NumPhases-1:0] chk_placed_q;
-  logic                       chk_calibrate;
-  logic                       chk_off_q;
-  logic                       chk_latched_q;
-  logic                       chk_halt_entry;
-  logic                       chk_leave_off;
-  logic                       chk_edge;
-  logic                       chk_calibrate_prev_q;
-  logic       [ NumLines-1:0] chk_fail_at_once_q;
-  logic       [ NumLines-1:0] chk_fail_off_q;
-  logic       [ NumLines-1:0] chk_failed;
-  logic       [ NumLines-1:0] chk_drop;
-  logic                       chk_fault_state;
-  logic       [ NumLines-1:0] chk_held_q;
-  logic       [ NumLines-1:0] chk_seen_q;
-  logic       [ NumLines-1:0] chk_due;
+  cal_entry_t [ NumLines-1:0]           chk_entry;
+  logic       [ NumLines-1:0]           chk_busy_prev_q;
+  logic                                 chk_track_prev_q;
+  logic                                 chk_finished_q;
+  logic       [ NumLines-1:0]           chk_fell;
+  logic       [ NumLines-1:0]           chk_bracket;
+  logic       [NumPhases-1:0]           chk_rotation;
+  logic       [NumPhases-1:0]           chk_placed_q;
+  logic                                 chk_calibrate;
+  logic                                 chk_off_q;
+  logic                                 chk_latched_q;
+  logic                                 chk_halt_entry;
+  logic                                 chk_leave_off;
+  logic                                 chk_edge;
+  logic                                 chk_calibrate_prev_q;
+  logic       [ NumLines-1:0]           chk_fail_at_once_q;
+  logic       [ NumLines-1:0]           chk_fail_off_q;
+  logic       [ NumLines-1:0]           chk_failed;
+  logic       [ NumLines-1:0]           chk_drop;
+  logic                                 chk_fault_state;
+  logic       [ NumLines-1:0]           chk_held_q;
+  logic       [ NumLines-1:0]           chk_seen_q;
+  logic       [ NumLines-1:0]           chk_due;
+  logic       [NumPhases-1:0]           chk_launching_q;
+  logic       [NumPhases-1:0]           chk_launch_pulse;
+  logic       [ NumLines-1:0][AgeW-1:0] chk_age_q;
 
   // Unpack the table
   for (genvar line = 0; line < NumLines; line++) begin : g_entry
@@ -105,6 +110,20 @@ module mrt_cal_chk
     end
   end
 
+  // Note the pulses that launch their line, those started in fine mode
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_launching
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chk_launching_q[phase] <= 1'b0;
+      end else if (seq_out_i.start[phase] || !ontime_out_i.busy[phase]) begin
+        chk_launching_q[phase] <= seq_out_i.start[phase] && fault_ctrl_i.fine_mode[phase];
+      end
+    end
+
+    assign chk_launch_pulse[phase] = (seq_out_i.start[phase] && fault_ctrl_i.fine_mode[phase]) ||
+        (ontime_out_i.busy[phase] && !ontime_out_i.done[phase] && chk_launching_q[phase]);
+  end
+
   // Check the phase trims
   // A phase back in rotation may take its restored trim and queued deltas
   // before its first start, so the one-LSB rule holds from that start.
@@ -122,12 +141,14 @@ module mrt_cal_chk
     else $error("phase %0d: fine-mode trim moved by more than one LSB", phase);
 
     trim_still_in_pulse :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (seq_out_i.start[phase] || (ontime_out_i.busy[phase] && !ontime_out_i.done[phase])) |=>
+    assert property (@(posedge clk_i) disable iff (!rst_ni) chk_launch_pulse[phase] |=>
         (dl_trim_o[phase] == $past(
         dl_trim_o[phase]
     )))
-    else $error("phase %0d: trim changed between start and pulse-done", phase);
+    else
+      $error(
+          "phase %0d: trim changed between the start and pulse-done of a launching pulse", phase
+      );
 
     no_sar_write_in_rotation :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -251,6 +272,11 @@ module mrt_cal_chk
         chk_due[line] |=> cal_status_o.busy[line])
     else $error("line %0d: held retry did not start at its second window start", line);
 
+    retry_ring_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_due[line] |-> ##[3:4] dl_ring_en_o[line])
+    else $error("line %0d: held retry ring not enabled 3 or 4 edges after its window start", line);
+
     retry_dropped_at_halt :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         chk_drop[line] |-> cal_fault_o.aborted[line])
@@ -273,6 +299,29 @@ module mrt_cal_chk
     retry_cover_held_in_off :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         chk_due[line] && (fault_ctrl_i.rail_state == RAIL_OFF));
+
+    // Time each attempt from its start to its result
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        chk_age_q[line] <= '0;
+      end else if (!cal_status_o.busy[line]) begin
+        chk_age_q[line] <= '0;
+      end else if (chk_age_q[line] <= AgeW'(MaxAttemptCycles)) begin
+        chk_age_q[line] <= chk_age_q[line] + 1'b1;
+      end
+    end
+
+    attempt_length :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_age_q[line] <= AgeW'(MaxAttemptCycles))
+    else $error("line %0d: attempt longer than %0d cycles", line, MaxAttemptCycles);
+  end
+
+  // Cover a held retry whose window start falls in a pulse of its phase
+  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_retry_pulse
+    retry_cover_in_pulse :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_due[phase] && ontime_out_i.busy[phase] && !fault_ctrl_i.fine_mode[phase]);
   end
 
   // Check the ring enables and results against the previous cycle

@@ -331,6 +331,8 @@ module mrt_cal_handoff_chk
   logic                    fine_active_q;
   logic        [TrimW-1:0] trim_prev_q;
   logic                    placed_q;
+  logic                    launching_q;
+  logic                    launch_pulse;
 
   // Sum the queued deltas from each pass, and stop checking once the sum
   // leaves the rails, where the unit clips
@@ -368,6 +370,17 @@ module mrt_cal_handoff_chk
     trim_prev_q   <= trim_o;
   end
 
+  // Note a pulse started in fine mode, the only kind that launches the line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launching_q <= 1'b0;
+    end else if (start_i || !busy_i) begin
+      launching_q <= start_i && fine_i;
+    end
+  end
+
+  assign launch_pulse = (start_i && fine_i) || (busy_i && launching_q);
+
   // Check the line
   // A phase back in rotation takes its restore and deltas before its first
   // start, so the one-LSB rule holds from that start.
@@ -383,17 +396,17 @@ module mrt_cal_handoff_chk
   else $error("fine-mode trim moved by more than one LSB");
 
   still_in_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (start_i || busy_i) |=> (trim_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_pulse |=> (trim_o == $past(
       trim_o
   )))
-  else $error("trim changed between start and pulse-done");
+  else $error("trim changed between the start and pulse-done of a launching pulse");
 
   sar_write_when_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (sar_req_i && !(!active_i || (!fine_i && !busy_i && !start_i))) |=> (trim_o == $past(
+      (sar_req_i && !((!active_i || !fine_i) && !launch_pulse)) |=> (trim_o == $past(
       trim_o
   )))
-  else $error("SAR code written to an active phase in fine mode or in a pulse");
+  else $error("SAR code written to an active phase in fine mode or in a launching pulse");
 
   ready_ring_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |-> (!ring_en_i && !eop_level_i))

@@ -34,6 +34,8 @@ module mrt_cal_handoff_props
   logic                    env_end_prev_q;
   logic                    env_req_prev_q;
   logic                    env_placed_q;
+  logic                    env_launching_q;
+  logic                    env_launch_pulse;
   logic                    done;
 
   // Observers
@@ -41,6 +43,7 @@ module mrt_cal_handoff_props
   logic        [TrimW-1:0] obs_trim_prev_q;
   logic                    obs_fine_active_q;
   logic                    obs_in_pulse_q;
+  logic                    obs_any_pulse_q;
   logic                    obs_sar_req_q;
   logic                    obs_write_allowed_q;
   logic                    obs_moved;
@@ -104,6 +107,17 @@ module mrt_cal_handoff_props
 
   // Strobe pulse-done in the cycle after the last busy one
   assign done = env_busy_prev_q && !busy_i;
+
+  // Note a pulse started in fine mode, the only kind that launches the line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      env_launching_q <= 1'b0;
+    end else if (start_i || !busy_i) begin
+      env_launching_q <= start_i && fine_i;
+    end
+  end
+
+  assign env_launch_pulse = (start_i && fine_i) || (busy_i && env_launching_q);
 
   // Constrain the attempt, the pulses and the deltas
   always_comb begin
@@ -172,15 +186,17 @@ module mrt_cal_handoff_props
       obs_trim_prev_q     <= '0;
       obs_fine_active_q   <= 1'b0;
       obs_in_pulse_q      <= 1'b0;
+      obs_any_pulse_q     <= 1'b0;
       obs_sar_req_q       <= 1'b0;
       obs_write_allowed_q <= 1'b0;
     end else begin
       obs_live_q          <= 1'b1;
       obs_trim_prev_q     <= trim;
       obs_fine_active_q   <= fine_i && active_i && env_placed_q;
-      obs_in_pulse_q      <= start_i || busy_i;
+      obs_in_pulse_q      <= env_launch_pulse;
+      obs_any_pulse_q     <= (start_i || busy_i) && !sar_req_i;
       obs_sar_req_q       <= sar_req_i;
-      obs_write_allowed_q <= !active_i || (!fine_i && !busy_i && !start_i);
+      obs_write_allowed_q <= (!active_i || !fine_i) && !env_launch_pulse;
     end
   end
 
@@ -194,6 +210,7 @@ module mrt_cal_handoff_props
     if (rst_ni && obs_live_q) begin
       fine_one_lsb : assert (!obs_fine_active_q || !obs_moved || obs_one_step);
       still_in_pulse : assert (!obs_in_pulse_q || !obs_moved);
+      no_delta_in_pulse : assert (!obs_any_pulse_q || !obs_moved);
       sar_write_when_allowed : assert (!obs_sar_req_q || !obs_moved || obs_write_allowed_q);
     end
     if (rst_ni) begin
@@ -212,6 +229,7 @@ module mrt_cal_handoff_props
       lemma_sum_split :
       assert (!sum_valid_q || (sum_q == signed'(SumW'(u_handoff.good_trim_q)) + u_handoff.queue_q));
       lemma_placed : assert (env_placed_q == u_handoff.placed_q);
+      lemma_launching : assert (env_launching_q == u_handoff.launching_q);
       lemma_line_at_good :
       assert (!sum_valid_q || (trim == u_handoff.good_trim_q) || u_handoff.restore_pending_q ||
               env_req_prev_q);

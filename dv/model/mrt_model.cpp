@@ -258,7 +258,8 @@ void Model::observe_phase(const PortSample& now, int phase) {
       pulse.cut_by_stage = true;
     }
 
-    // Trim must hold from the start to the pulse-done
+    // Trim must hold from the start to the pulse-done of a pulse that
+    // launches its line, judged when the pulse closes
     const bool before_done = pulse.count < 0 || cycle <= pulse.done();
     if (before_done && now.trim[phase] != pulse.trim_at_start && !pulse.trim_moved) {
       pulse.trim_moved = true;
@@ -1473,7 +1474,7 @@ void Model::score_pulse(const SeenPulse& pulse) {
                           format("phase %d start %llu: previous done at %llu, MIN_OFF %u", phase, ull(start),
                                  ull(previous->done()), min_off));
   }
-  checks_.trim_handoff.score(!pulse.trim_moved, pulse.trim_detail);
+  checks_.trim_handoff.score(!pulse.trim_moved || !pulse.launched, pulse.trim_detail);
   ++pulses_scored_;
 }
 

@@ -253,7 +253,7 @@ void Bench::react(uint64_t time_ps, const DutOutputs& before) {
     if ((ring_changed >> index) & 1u) {
       const bool enable = (outputs_.ring_en >> index) & 1u;
       drivers_[index]->set_ring_enable(enable, time_ps, static_cast<int>(outputs_.trim[index]), temp);
-      pulses_.on_ring_enable(index, enable);
+      pulses_.on_ring_enable(index, enable, edge_now);
     }
   }
 

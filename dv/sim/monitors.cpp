@@ -61,6 +61,7 @@ void PulseMonitor::on_launch(int phase, bool rising, uint64_t edge, int tap, int
   const int index = open_[phase] >= 0 ? open_[phase] : last_[phase];
   if (index < 0) return;
   PulseRecord& record = pulses_[index];
+  if (record.trim_moved && !record.launched) add_handoff_miss(record.trim_note);
   record.launched = true;
   record.launch_edge = edge;
   record.tap = tap;
@@ -69,7 +70,8 @@ void PulseMonitor::on_launch(int phase, bool rising, uint64_t edge, int tap, int
   record.done_known = true;
 }
 
-void PulseMonitor::on_ring_enable(int line, bool enable) {
+void PulseMonitor::on_ring_enable(int line, bool enable, uint64_t edge) {
+  ring_changes_.push_back({line, edge, enable});
   if (!enable && ring_on_[line] && line < kNumPhases) attempt_end_[line] = ++mode_events_;
   ring_on_[line] = enable;
   if (enable) ring_since_pulse_[line] = true;
@@ -89,20 +91,20 @@ void PulseMonitor::on_trim(int line, int from, int to, uint64_t time_ps, uint64_
   trim_changes_.push_back(change);
   if (line >= kNumPhases) return;
 
-  // Never between a start and its pulse-done
+  // Never between the start and pulse-done of a pulse that launches its line.
+  // Whether a pulse launches is known only at its count edge, so a change
+  // before that edge is judged there.
   const int index = last_[line];
   if (index >= 0) {
     PulseRecord& record = pulses_[index];
     const bool inside = edge >= record.start_edge && (!record.done_known || edge <= record.done_edge);
-    if (inside) {
+    if (inside && !record.trim_moved) {
+      std::ostringstream text;
+      text << "phase " << line << " trim " << from << "->" << to << " at edge " << edge << " ("
+           << ps_to_us(time_ps) << " us) inside the launching pulse started at edge " << record.start_edge;
       record.trim_moved = true;
-      ++handoff_count_;
-      if (handoff_misses_.size() < kMissLimit) {
-        std::ostringstream text;
-        text << "phase " << line << " trim " << from << "->" << to << " at edge " << edge << " ("
-             << ps_to_us(time_ps) << " us) inside the pulse started at edge " << record.start_edge;
-        handoff_misses_.push_back(text.str());
-      }
+      record.trim_note = text.str();
+      if (record.launched) add_handoff_miss(record.trim_note);
     }
   }
 
@@ -115,6 +117,11 @@ void PulseMonitor::on_trim(int line, int from, int to, uint64_t time_ps, uint64_
          << " us while in fine mode";
     step_misses_.push_back(text.str());
   }
+}
+
+void PulseMonitor::add_handoff_miss(const std::string& text) {
+  ++handoff_count_;
+  if (handoff_misses_.size() < kMissLimit) handoff_misses_.push_back(text);
 }
 
 void PulseMonitor::close_idle(int phase, uint64_t now_ps) {

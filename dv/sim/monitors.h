@@ -34,11 +34,18 @@ struct PulseRecord {
   uint32_t dac_code = 0;
   bool stage_enabled = true;
   bool trim_moved = false;
+  std::string trim_note;
   bool ring_running = false;
   double temp_c = 0.0;
 
   uint64_t width_ps() const { return fall_ps - rise_ps; }
   uint64_t coarse_count() const { return launch_edge - start_edge; }
+};
+
+struct RingChange {
+  int line = 0;
+  uint64_t edge = 0;
+  bool high = false;
 };
 
 struct TrimChange {
@@ -58,11 +65,12 @@ class PulseMonitor {
               uint32_t dac_code, bool stage_enabled, bool ring_running, double temp_c);
   void on_launch(int phase, bool rising, uint64_t edge, int tap, int trim);
   void on_trim(int line, int from, int to, uint64_t time_ps, uint64_t edge, bool stage_enabled);
-  void on_ring_enable(int line, bool enable);
+  void on_ring_enable(int line, bool enable, uint64_t edge);
   void on_edge(const PortSample& sample);
 
   const std::vector<PulseRecord>& pulses() const { return pulses_; }
   const std::vector<TrimChange>& trim_changes() const { return trim_changes_; }
+  const std::vector<RingChange>& ring_changes() const { return ring_changes_; }
   const std::vector<std::string>& handoff_misses() const { return handoff_misses_; }
   const std::vector<std::string>& step_misses() const { return step_misses_; }
   const std::vector<std::string>& idle_misses() const { return idle_misses_; }
@@ -95,6 +103,7 @@ class PulseMonitor {
   std::array<bool, kNumLines> ring_on_{};
   std::array<bool, kNumLines> ring_since_pulse_{};
   std::vector<TrimChange> trim_changes_;
+  std::vector<RingChange> ring_changes_;
   std::vector<std::string> handoff_misses_;
   std::vector<std::string> step_misses_;
   std::vector<std::string> idle_misses_;
@@ -107,6 +116,7 @@ class PulseMonitor {
   uint32_t idle_exempt_ = 0;
 
   void close_idle(int phase, uint64_t now_ps);
+  void add_handoff_miss(const std::string& text);
   uint64_t handoff_count_ = 0;
   uint64_t disabled_stage_edges_ = 0;
   uint64_t first_disabled_stage_ps_ = 0;

@@ -27,6 +27,13 @@ constexpr int kCauseEopMissing = 7;
 constexpr int kCauseEopEarly = 8;
 constexpr int kCauseOvervoltage = 9;
 constexpr int kCauseHiccupLimit = 14;
+
+// Held retries: the window grid, the slack of the answer, and the ring start
+// after the releasing window start when the trim is already at 32
+constexpr uint64_t kRetryFrameEdges = 4160;
+constexpr uint64_t kRetryAnswerEdges = 32;
+constexpr uint64_t kRetryRingEdges = 3;
+constexpr int kTrimReset = 32;
 constexpr int kActionLogged = 0;
 constexpr int kActionRetry = 1;
 constexpr int kActionCoarseOnly = 2;
@@ -569,6 +576,80 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
   return stats;
 }
 
+// A held retry enables its ring 3 or 4 edges after the window start that
+// releases it, 4 when the trim must first go back to 32, in a pulse or not.
+// Window starts are 4,160 edges apart, so every such ring start of the run
+// falls on one of two neighbouring residues of 4,160.
+void Session::held_retry_check() {
+  const auto& rings = bench_->pulses().ring_changes();
+  const auto& pulses = bench_->pulses().pulses();
+  std::vector<uint64_t> starts;
+  std::vector<std::string> notes;
+  int in_pulse = 0;
+  int in_pulse_moved = 0;
+  for (const auto& entry : log_) {
+    if (entry.source != kLogSourceLine || entry.action != kActionRetry || entry.index >= kNumLines) continue;
+    const uint64_t seen_edge = entry.seen_ps / kClockPeriodPs;
+    uint64_t fall = 0;
+    for (const auto& change : rings) {
+      if (change.line == entry.index && !change.high && change.edge <= seen_edge) fall = change.edge;
+    }
+    uint64_t rise = 0;
+    for (const auto& change : rings) {
+      if (change.line == entry.index && change.high && change.edge > fall) {
+        rise = change.edge;
+        break;
+      }
+    }
+    if (fall == 0 || rise == 0 || rise < fall + kRetryFrameEdges - kRetryAnswerEdges) continue;
+    starts.push_back(rise);
+
+    // The releasing window start and the phase's pulse around it
+    int trim = kTrimReset;
+    for (const auto& change : bench_->pulses().trim_changes()) {
+      if (change.line == entry.index && change.edge <= fall) trim = change.to;
+    }
+    const uint64_t window = rise - (trim == kTrimReset ? kRetryRingEdges : kRetryRingEdges + 1);
+    for (const auto& pulse : pulses) {
+      if (pulse.phase != entry.index || entry.index >= kNumPhases || !pulse.done_known) continue;
+      if (pulse.start_edge <= window && window <= pulse.done_edge) {
+        ++in_pulse;
+        if (trim != kTrimReset) ++in_pulse_moved;
+        notes.push_back(format("line %d ring at edge %llu inside the pulse from edge %llu, trim %d", entry.index,
+                               static_cast<unsigned long long>(rise),
+                               static_cast<unsigned long long>(pulse.start_edge), trim));
+        break;
+      }
+    }
+  }
+  if (starts.empty() && !options_.need_retry_in_pulse) return;
+
+  // Spread of the residues, taken round the circle from the first
+  std::vector<std::string> misses;
+  int64_t low = 0;
+  int64_t high = 0;
+  for (uint64_t start : starts) {
+    const int64_t frame = static_cast<int64_t>(kRetryFrameEdges);
+    int64_t offset = (static_cast<int64_t>(start % kRetryFrameEdges) - static_cast<int64_t>(starts.front() % kRetryFrameEdges)) % frame;
+    if (offset > frame / 2) offset -= frame;
+    if (offset < -frame / 2) offset += frame;
+    low = std::min(low, offset);
+    high = std::max(high, offset);
+  }
+  if (high - low > 1) {
+    misses.push_back(format("held retry rings start over %lld edges of the window grid, 2 allowed", static_cast<long long>(high - low + 1)));
+  }
+  for (const auto& note : notes) report_.out() << "  " << note << "\n";
+  if (options_.need_retry_in_pulse && in_pulse_moved == 0) {
+    misses.push_back("no held retry whose window start fell in a pulse of its phase with its trim away from 32");
+  }
+  report_.check("held retry starts", misses.empty(),
+                format("%zu held retries, ring starts within %lld edges of one grid point; %d window starts in a pulse "
+                       "of the phase, %d of them with the trim away from 32",
+                       starts.size(), static_cast<long long>(high - low + 1), in_pulse, in_pulse_moved),
+                misses);
+}
+
 void Session::common_checks(uint64_t window_from_ps, bool check_rail) {
   Bench& bench = *bench_;
   if (!options_.rail_csv_path.empty()) write_rail_csv();
@@ -640,6 +721,8 @@ void Session::common_checks(uint64_t window_from_ps, bool check_rail) {
   }
   report_.check("trim hand-off", trim_misses.empty(),
                 format("%zu trim changes", bench.pulses().trim_changes().size()), trim_misses);
+
+  held_retry_check();
 
   // The bench's own register accesses
   std::vector<std::string> access = access_errors_;

@@ -104,6 +104,7 @@ class Session {
 
   // Entries against the cause-log rules, and reads of the empty log
   std::vector<std::string> cause_log_misses() const;
+  void held_retry_check();
   void set_check_empty_log(bool check) { check_empty_log_ = check; }
   uint64_t empty_log_reads() const { return empty_log_reads_; }
 

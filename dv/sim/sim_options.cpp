@@ -208,7 +208,7 @@ std::string usage_text() {
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
       "  --write T:REG.FIELD=VALUE (repeatable) --boundary COUNT[:COUNT]\n"
-      "  --line-delay N=FACTOR[@T] (repeatable, N 0 to 7 or replica)\n"
+      "  --line-delay N=FACTOR[@T] (repeatable, N 0 to 7 or replica) --need-retry-in-pulse\n"
       "  --event WHEN:REG.FIELD=VALUE[,...][,commit] or WHEN:LOAD=A (recover, repeatable)\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
@@ -337,6 +337,8 @@ SimOptions parse_options(int argc, char** argv) {
       options.ins_offset_auto = false;
     } else if (flag == "--no-regulation") {
       options.no_regulation = true;
+    } else if (flag == "--need-retry-in-pulse") {
+      options.need_retry_in_pulse = true;
     } else if (flag == "--latency") {
       options.check_latency = true;
     } else if (flag == "--latency-limit") {

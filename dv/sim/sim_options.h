@@ -123,6 +123,9 @@ struct SimOptions {
   // A run whose rail must never reach REGULATE
   bool no_regulation = false;
 
+  // A run that must see a held retry whose window start falls in a pulse
+  bool need_retry_in_pulse = false;
+
   // Error-sample-to-PWM latency: the limit, and whether the run must score it
   int latency_limit = 8;
   bool check_latency = false;

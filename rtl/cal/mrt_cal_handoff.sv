@@ -47,7 +47,10 @@ module mrt_cal_handoff
   logic                     queue_up;
   logic                     queue_down;
   logic                     line_quiet;
+  logic                     launching_q;
+  logic                     launch_pulse;
   logic                     write_allowed;
+  logic                     sar_allowed;
   logic                     sar_write;
   logic                     restore_write;
   logic                     delta_slot;
@@ -74,11 +77,25 @@ module mrt_cal_handoff
   // land before its first start.
   assign line_quiet = !busy_i && !start_i;
   assign write_allowed = line_quiet && (!active_i || !fine_i);
+
+  // Note whether the pulse in flight launches the line
+  // A pulse started in coarse-only mode never launches it, so an attempt may
+  // write its codes during that pulse and its windows keep their grid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launching_q <= 1'b0;
+    end else if (start_i || !busy_i) begin
+      launching_q <= start_i && fine_i;
+    end
+  end
+
+  assign launch_pulse = (start_i && fine_i) || (busy_i && launching_q);
+  assign sar_allowed = !launch_pulse && (!active_i || !fine_i);
   assign delta_slot = !start_i && (done_i || (!active_i && !busy_i));
   assign return_slot = line_quiet && !placed_q;
 
   // Pick one change per cycle: attempt code, restore, then one queued LSB
-  assign sar_write = sar_req_i && (trim_q != sar_code_i) && write_allowed;
+  assign sar_write = sar_req_i && (trim_q != sar_code_i) && sar_allowed;
   assign restore_write = !sar_req_i && restore_pending_q && (write_allowed || return_slot);
   assign queue_up = !queue_q[QueueW-1] && (queue_q != '0);
   assign queue_down = queue_q[QueueW-1];

@@ -25,8 +25,8 @@ constexpr int kHealthSettle = 48;
 // An attempt may start a few cycles after the strobe that asked for it
 constexpr uint64_t kStartSlack = 16;
 
-// Health check, wait for a window, six trials and three verify windows, with room to spare
-constexpr long long kAttemptLimitCycles = 12LL * kFrameCycles;
+// Longest attempt of the specification, from its start to its result
+constexpr long long kAttemptLimitCycles = 41900;
 constexpr int kResultSlack = 72;
 constexpr int kStallSlackBefore = 4;
 constexpr int kStallSlackAfter = 24;
@@ -270,6 +270,7 @@ void Model::reset_seen(CalBench& bench) {
   held_.fill(false);
   drop_due_.fill(0);
   recal_pending_.fill(false);
+  launching_.fill(false);
   follow_valid_ = false;
 }
 
@@ -291,6 +292,7 @@ void Model::observe(CalBench& bench) {
     fail_at_once_.fill(false);
     fail_off_.fill(false);
     recal_pending_.fill(false);
+    launching_.fill(false);
     follow_valid_ = false;
     prev_rail_ = sampled.rail_state;
     for (int line = 0; line < kLines; ++line) {
@@ -872,6 +874,10 @@ void Model::check_trims(CalBench& bench) {
     const bool in_pulse = start || (busy && !done);
     const bool in_rotation = bit(sampled.active, phase);
 
+    // Only a pulse started in fine mode launches the line
+    const bool launching = (start && fine) || (busy && launching_[phase]);
+    if (start || !busy) launching_[phase] = start && fine;
+
     // Follow the phase into rotation and to its first start there
     if (!in_rotation) {
       placed_[phase] = false;
@@ -910,10 +916,10 @@ void Model::check_trims(CalBench& bench) {
 
     const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
     if (calibrating) {
-      sar_trim.score(!busy && !start && (!in_rotation || !fine),
+      sar_trim.score(!launching && (!in_rotation || !fine),
                      where(phase) + text("SAR write %lld -> %lld with rotation %lld fine %lld busy %lld",
                                          prev.trim[phase], out.trim[phase], in_rotation, fine, busy) +
-                         text(" start %lld", start));
+                         text(" start %lld launching %lld", start, launching));
       continue;
     }
 

@@ -158,6 +158,7 @@ class Model {
   int track_base_ = 32;
   int follow_code_ = 32;
   bool follow_valid_ = false;
+  std::array<bool, kPhases> launching_{};
   std::array<bool, kPhases> recal_pending_{};
   int64_t track_next_window_ = 0;
   bool has_partner_ = false;

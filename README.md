@@ -49,8 +49,10 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
   C + 2 and an end-of-pulse verdict at C + 4.
 - Calibration of nine lines in parallel: Gray ring counters crossed into the
   core clock, a 256-cycle ring health check, a six-step SAR, a verify with
-  bracket and distance limits, replica tracking and a trim hand-off of one
-  LSB between pulses.
+  bracket and distance limits, replica tracking whose passing retries are
+  handed on to the phases too, and a trim hand-off of one LSB between pulses.
+  A coarse-only phase's attempt writes its codes at any time, because its
+  pulses never launch the line, and an attempt takes at most 41,900 cycles.
 - Fault manager with a 16-entry cause log, three retries, coarse-only
   fallback with a background recovery attempt on the line (its retries a
   window or two apart and kept through a hiccup or a shutdown, so a phase
@@ -201,21 +203,9 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   while the second retry is held.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
-- A held retry of a coarse-only phase in rotation is timed from a window
-  start, but the attempt's first step needs the trim at 32 before its ring
-  enable, and a trim is never written during a pulse. At 1.5 MHz and 1.52 V
-  about 13 % of window starts fall inside a pulse. The specification does
-  not say whether the ring enable then moves past the pulse, which breaks
-  the 4,160 to 8,320-cycle bound of a held retry, or the trim is written
-  during the pulse.
 - A tracking delta that would take a phase's trim below 0 or above 63 is
   dropped at the trim hand-off, and no cause is raised for it, so the phase
   runs on at the end code with no entry in the cause log.
-- A background attempt on a phase that switches in coarse-only mode writes
-  each trial code only between its pulses, and a pulse that overlaps a
-  window's gap costs that trial one window. The attempt then takes at most
-  about 19 windows. This bound is reasoned, not proved, and no test reaches
-  it.
 - The bracket check has no margin for drift during an attempt (see Drift
   during an attempt in the specification). The drift test logs one bracket
   failure at startup, whose retry passes.
