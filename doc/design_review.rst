@@ -397,3 +397,11 @@ is not written yet says so.
        after its window start.
      - ``top_retry_in_pulse_1m5``, the attempt-length and retry-ring
        assertions of the calibration checker
+   * - R34
+     - A phase calibrated near code 63 is walked there by tracking deltas as
+       the line cools. Every further delta up is dropped at the hand-off, so
+       the phase can no longer follow the replica, and nothing shows it.
+     - low
+     - The first clipped delta after the line's last pass logs cause 15
+       (trim at its limit) against the line, with action logged.
+     - ``top_drift_trim_limit``

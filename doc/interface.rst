@@ -1127,6 +1127,10 @@ detection:
        DRIFT_BOUND from its calibrated code, or to 0 or 63 (that step is not
        taken, so the tracked code and the phases' deltas stay within the bound)
 
+Cause 15 (trim at its limit) is not an attempt failure. It is logged against
+a phase's line when a tracking delta finds the trim at 0 or 63 (see Trim
+hand-off), and it starts no retry.
+
 A failed attempt is answered by the fault manager with retry or give-up
 within 8 cycles. After three retries (four failed attempts in a row) the line
 gives up, and its retry count starts again from 0 for a later attempt: a
@@ -1360,7 +1364,11 @@ pulse in progress and no start in that cycle:
   there.
 
 A delta that would take a trim below 0 or above 63 is taken from the queue
-and dropped, and the trim stays at 0 or 63. No cause is raised for it.
+and dropped, and the trim stays at 0 or 63. The first such delta after the
+line's last pass is logged with source line, the phase's index, cause 15,
+action logged and repeat count 1. The phase stays in fine mode at its end
+code, and a later clipped delta is not logged again until the line has
+passed another attempt.
 
 A phase that is calibrating applies no delta. Its queue is kept, emptied when
 the attempt passes or fails, and applied after an abort. SAR trial codes and
@@ -1516,10 +1524,12 @@ as every slot below its own raises at most once in any 23 consecutive
 cycles. A slot below that raises more often can hold it longer. The sources
 keep this spacing as follows:
 
-* A line raises once per failed attempt and once per tracking failure of
-  the replica. These come more than 30 cycles apart on one line, because an
-  attempt spends 32 cycles starting its ring before any check, and tracking
-  runs only after a pass and judges once per window.
+* A line raises once per failed attempt, once per tracking failure of
+  the replica and once per pass for a trim at its limit. These come more
+  than 30 cycles apart on one line, because an attempt spends 32 cycles
+  starting its ring before any check, tracking runs only after a pass and
+  judges once per window, and a phase takes deltas only in fine mode, which
+  a failed attempt ends.
 * A phase raises only at the verdict of a fine-mode pulse. Two verdicts of
   one phase are at least max(MIN_ON, 1) + max(MIN_OFF, 4) + 4 cycles apart,
   32 cycles with the reset values, so a phase keeps the spacing while MIN_ON

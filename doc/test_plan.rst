@@ -299,11 +299,12 @@ points, and none is waived.
    * - Line causes on a phase line
      - ``phase_line_ring_runaway``, ``phase_line_bracket_fail``,
        ``phase_line_ring_stopped``, ``phase_line_meas_glitch``,
-       ``phase_line_sar_rail``
+       ``phase_line_sar_rail``, ``phase_line_trim_limit``
      - ``top_fault_runaway_startup``, ``top_fault_trim_nonmono``,
        ``top_ring_stop_mid_sar``, ``top_shed_retry_addback`` (for the
        glitch), ``top_cal_sar_rail_slow`` and
-       ``top_cal_sar_rail_fast`` (``phase_line_sar_rail``)
+       ``top_cal_sar_rail_fast`` (``phase_line_sar_rail``),
+       ``top_drift_trim_limit`` (``phase_line_trim_limit``)
    * - Line causes on the replica
      - ``replica_meas_glitch``, ``replica_ring_runaway``,
        ``replica_ring_stopped``, ``replica_sar_rail``,

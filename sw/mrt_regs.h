@@ -697,6 +697,7 @@
 #define MRT_CAUSE_OC_TOTAL                       12u
 #define MRT_CAUSE_OVERTEMP                       13u
 #define MRT_CAUSE_HICCUP_LIMIT                   14u
+#define MRT_CAUSE_TRIM_LIMIT                     15u
 
 /* Codes of source_e */
 #define MRT_SOURCE_LINE                          0u

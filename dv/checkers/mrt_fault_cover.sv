@@ -85,7 +85,7 @@ module mrt_fault_cover
           end
         end
       end
-      if (line_raise_i[l] && (line_action_i[l] != ACT_RETRY)) begin
+      if (line_raise_i[l] && (line_action_i[l] != ACT_RETRY) && (line_action_i[l] != ACT_LOGGED)) begin
         if (l == ReplicaLine) begin
           replica_give_up = 1'b1;
         end else begin
@@ -129,6 +129,7 @@ module mrt_fault_cover
   phase_line_meas_glitch : cover property (@(posedge clk_i) disable iff (!rst_ni) phase_line_cause[CAUSE_MEAS_GLITCH]);
   phase_line_sar_rail : cover property (@(posedge clk_i) disable iff (!rst_ni) phase_line_cause[CAUSE_SAR_RAIL]);
   phase_line_bracket_fail : cover property (@(posedge clk_i) disable iff (!rst_ni) phase_line_cause[CAUSE_BRACKET_FAIL]);
+  phase_line_trim_limit : cover property (@(posedge clk_i) disable iff (!rst_ni) phase_line_cause[CAUSE_TRIM_LIMIT]);
 
   // Line causes on the replica
   replica_ring_stopped : cover property (@(posedge clk_i) disable iff (!rst_ni) replica_cause[CAUSE_RING_STOPPED]);

@@ -73,7 +73,8 @@ module mrt_cal_handoff_props
       .ring_en_i   (ring_en_i),
       .eop_level_i (eop_level_i),
       .trim_o      (trim),
-      .ready_o     (ready)
+      .ready_o     (ready),
+      .clip_o      ()
   );
 
   // Start in reset

@@ -70,7 +70,7 @@ Bench::Bench(const SimOptions& options, std::unique_ptr<Dut> dut)
       dut_(std::move(dut)),
       plant_(plant_params(options), load_profile(options)),
       samplers_(sampler_params(options), options.seed),
-      temperature_(options.temp.from, options.temp.to, 0.0, options.temp.is_step ? options.over_s : 0.0) {
+      temperature_(options.temp.from, options.temp.to, options.ramp_at_s, options.temp.is_step ? options.over_s : 0.0) {
   if (!dut_) throw std::runtime_error("bench needs a design to drive");
 
   // Lines and their faults

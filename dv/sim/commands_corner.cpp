@@ -38,6 +38,7 @@ constexpr int kActionRetry = 1;
 constexpr int kActionCoarseOnly = 2;
 constexpr int kActionHiccup = 6;
 constexpr int kSourceLine = 0;
+constexpr int kCauseTrimLimit = 15;
 constexpr int kSourceRail = 2;
 constexpr int kRailSoftstart = 2;
 constexpr int kRailHiccupWait = 5;
@@ -1086,7 +1087,7 @@ void retry_pass_check(Session& session, uint64_t end_ps) {
   const double temp_end = bench.temperature_c();
   for (size_t index = 0; index < session.log().size(); ++index) {
     const LogEntry& entry = session.log()[index];
-    if (entry.source != kSourceLine) continue;
+    if (entry.source != kSourceLine || entry.cause == kCauseTrimLimit) continue;
     const int line = entry.index;
     std::string detail = describe_log_entry(entry);
     if (entry.has_line_words) {

@@ -40,7 +40,10 @@ constexpr int kCauseRunaway = 2;
 constexpr int kCauseGlitch = 3;
 constexpr int kCauseEopMissing = 7;
 constexpr int kCauseEopEarly = 8;
+constexpr int kActionLogged = 0;
 constexpr int kActionCoarseOnly = 2;
+constexpr int kCauseTrimLimit = 15;
+constexpr int kLastCode = 63;
 constexpr int kActionTrackFreeze = 3;
 constexpr int kSourceLine = 0;
 constexpr int kSourcePhase = 1;
@@ -352,12 +355,102 @@ int run_step(const SimOptions& options_in) {
   return report.finish();
 }
 
+// A phase whose trim sits at 0 or 63 when the replica's followed code steps
+// on past it is logged once, against its line, with cause 15 and action
+// logged. The followed code moves with each tracking step, taken while
+// CAL_RESULT shows the replica passed, and jumps to the code of each later
+// pass, which the phases receive as one delta per code.
+void trim_limit_check(Session& session, uint64_t pgood, uint64_t end) {
+  Report& report = session.report();
+  Bench& bench = session.bench();
+  const auto& results = session.cal_results();
+  auto replica_passed = [&](uint64_t time_ps) {
+    bool passed = false;
+    for (const auto& result : results) {
+      if (result.time_ps <= time_ps) passed = ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0;
+    }
+    return passed;
+  };
+
+  // Steps of the followed code, as (time, direction)
+  std::vector<std::pair<uint64_t, int>> steps;
+  int followed = trim_at(session, kReplicaLine, pgood);
+  bool was_passed = replica_passed(pgood);
+  uint64_t last_ps = pgood;
+  auto take_pass = [&](uint64_t time_ps) {
+    const int code = trim_at(session, kReplicaLine, time_ps);
+    for (; followed != code; followed += code > followed ? 1 : -1) steps.push_back({time_ps, code > followed ? 1 : -1});
+  };
+  for (const auto& change : bench.pulses().trim_changes()) {
+    if (change.line != kReplicaLine || change.time_ps < pgood || change.time_ps > end) continue;
+    for (const auto& result : results) {
+      if (result.time_ps <= last_ps || result.time_ps > change.time_ps) continue;
+      const bool passed = ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0;
+      if (passed && !was_passed) take_pass(result.time_ps);
+      was_passed = passed;
+    }
+    last_ps = change.time_ps;
+    if (was_passed && replica_passed(change.time_ps) && std::abs(change.to - change.from) == 1) {
+      steps.push_back({change.time_ps, change.to - change.from});
+      followed = change.to;
+    }
+  }
+  for (const auto& result : results) {
+    if (result.time_ps <= last_ps || result.time_ps > end) continue;
+    const bool passed = ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0;
+    if (passed && !was_passed) take_pass(result.time_ps);
+    was_passed = passed;
+  }
+
+  std::vector<std::string> misses;
+  std::string listed;
+  for (int phase = 0; phase < session.enabled_phases(); ++phase) {
+    // Follow the phase's trim through the steps, counting those past an end code
+    int clipped = 0;
+    uint64_t first_clip = 0;
+    int trim = trim_at(session, phase, pgood);
+    uint64_t previous_ps = pgood;
+    for (const auto& step : steps) {
+      if (step.first != previous_ps) trim = trim_at(session, phase, step.first);
+      previous_ps = step.first;
+      if ((step.second > 0 && trim == kLastCode) || (step.second < 0 && trim == 0)) {
+        if (clipped++ == 0) first_clip = step.first;
+      } else {
+        trim += step.second;
+      }
+    }
+    std::vector<const LogEntry*> entries;
+    for (const auto& entry : session.log()) {
+      if (entry.source == kSourceLine && entry.index == phase && entry.cause == kCauseTrimLimit) entries.push_back(&entry);
+    }
+    if (clipped > 0) listed += format(" phase %d at its end code from %.3f us (%d steps past it)", phase, ps_to_us(first_clip), clipped);
+    if (clipped > 0 && entries.size() != 1) {
+      misses.push_back(format("phase %d held at its end code by %d replica steps from %.3f us, %zu trim-limit entries",
+                              phase, clipped, ps_to_us(first_clip), entries.size()));
+    } else if (clipped == 0 && !entries.empty()) {
+      misses.push_back(format("phase %d logged a trim limit at %.3f us with no replica step past its end code", phase,
+                              ps_to_us(entries.front()->seen_ps)));
+    } else if (clipped > 0 && (entries.front()->seen_ps < first_clip || entries.front()->action != kActionLogged ||
+                               entries.front()->repeats != 1)) {
+      misses.push_back(format("phase %d trim-limit entry at %.3f us: action %d, repeats %d, first step past its end "
+                              "code at %.3f us",
+                              phase, ps_to_us(entries.front()->seen_ps), entries.front()->action,
+                              entries.front()->repeats, ps_to_us(first_clip)));
+    }
+  }
+  report.check("trim limit", misses.empty(),
+               format("%zu steps of the followed replica code;%s", steps.size(),
+                      listed.empty() ? " no phase at an end code" : listed.c_str()),
+               misses);
+}
+
 int run_drift(const SimOptions& options) {
   Report report(std::cout);
   Session session(options, report);
   if (begin(session, "drift", true, true)) {
     Bench& bench = session.bench();
-    const uint64_t end = run_end(options, to_ps(options.temp.is_step ? options.over_s : 0.0) + kDriftTailPs);
+    const uint64_t end =
+        run_end(options, to_ps(options.temp.is_step ? options.ramp_at_s + options.over_s : 0.0) + kDriftTailPs);
 
     // Take one phase out by its PHASE_EN bit and bring it back, if asked
     if (options.phase_out >= 0) {
@@ -407,7 +500,8 @@ int run_drift(const SimOptions& options) {
       const int from = trim_at(session, line, pgood);
       const int to = trim_at(session, line, end);
       report.out() << format("%-8s %8d %8d %6d\n", line_name(line).c_str(), from, to, steps);
-      if (line < kNumPhases && std::abs((to - from) - (replica_to - replica_from)) > 1) {
+      const int followed = std::clamp(from + replica_to - replica_from, 0, kLastCode) - from;
+      if (line < kNumPhases && std::abs((to - from) - followed) > 1) {
         misses.push_back(format("%s moved %+d, replica moved %+d", line_name(line).c_str(), to - from,
                                 replica_to - replica_from));
       }
@@ -439,6 +533,7 @@ int run_drift(const SimOptions& options) {
                              bench.temperature_at(to), count, worst);
     }
     on_time_check(session, "on-time over time", pgood, end, false);
+    trim_limit_check(session, pgood, end);
     retry_pass_check(session, end);
     ramp_tracking_check(session);
     session.common_checks(pgood);

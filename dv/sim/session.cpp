@@ -27,6 +27,7 @@ constexpr int kCauseEopMissing = 7;
 constexpr int kCauseEopEarly = 8;
 constexpr int kCauseOvervoltage = 9;
 constexpr int kCauseHiccupLimit = 14;
+constexpr int kCauseTrimLimit = 15;
 
 // Held retries: the window grid, the slack of the answer, and the ring start
 // after the releasing window start when the trim is already at 32
@@ -51,7 +52,7 @@ const char* const kSourceNames[] = {"line", "phase", "rail", "?"};
 const char* const kCauseNames[] = {"none",          "ring stopped",  "ring runaway",     "measurement glitch",
                                    "SAR on a rail", "bracket failed", "replica drift",    "end of pulse missing",
                                    "end of pulse early", "overvoltage", "undervoltage", "phase overcurrent",
-                                   "total overcurrent",  "over-temperature", "hiccup limit", "?"};
+                                   "total overcurrent",  "over-temperature", "hiccup limit", "trim at its limit"};
 const char* const kActionNames[] = {"logged", "retry", "coarse-only", "tracking freeze",
                                     "latch",  "shutdown", "hiccup",   "?"};
 
@@ -375,6 +376,14 @@ std::vector<std::string> Session::cause_log_misses() const {
 
     switch (entry.source) {
       case kLogSourceLine: {
+        // A phase trim held at 0 or 63 is logged once, against its line
+        if (entry.cause == kCauseTrimLimit) {
+          if (entry.index >= kNumPhases || entry.action != kActionLogged || entry.repeats != 1) {
+            misses.push_back(format("%s: action %d with repeats %d", where.c_str(), entry.action, entry.repeats));
+          }
+          break;
+        }
+
         // Retries carry the failed attempts in a row, the fourth gives up
         const int give_up = entry.index == kReplicaLog ? kActionTrackFreeze : kActionCoarseOnly;
         const bool retry = entry.action == kActionRetry && entry.repeats >= 1 && entry.repeats < kAttemptsToGiveUp;

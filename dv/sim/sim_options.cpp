@@ -203,7 +203,7 @@ std::string usage_text() {
       "commands: startup | step | boost | drift | fault | recover | protect CAUSE RESPONSE | regs SCRIPT | corner SCENARIO | calfault SCENARIO | selftest\n"
       "common options:\n"
       "  --phases N --vin V --vout V --fsw HZ --spread F --mismatch F --seed N\n"
-      "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --over T --until T\n"
+      "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --ramp-at T --over T --until T\n"
       "  --phase-out N@T1:T2 (drift: PHASE_EN bit N cleared at T1, set again at T2)\n"
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
       "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
@@ -288,6 +288,8 @@ SimOptions parse_options(int argc, char** argv) {
       options.isns_offset = parse_list(need_value(flag), flag);
     } else if (flag == "--temp") {
       options.temp = parse_range(need_value(flag), flag);
+    } else if (flag == "--ramp-at") {
+      options.ramp_at_s = parse_time(need_value(flag));
     } else if (flag == "--temp-start") {
       options.temp_start_s = parse_time(need_value(flag));
     } else if (flag == "--over") {

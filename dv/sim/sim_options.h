@@ -123,6 +123,9 @@ struct SimOptions {
   // A run whose rail must never reach REGULATE
   bool no_regulation = false;
 
+  // Start of a temperature ramp
+  double ramp_at_s = 0.0;
+
   // A run that must see a held retry whose window start falls in a pulse
   bool need_retry_in_pulse = false;
 

@@ -80,6 +80,9 @@ module mrt_cal
   logic       [NumPhases-1:0]             phase_delta_up;
   logic       [NumPhases-1:0]             phase_delta_down;
   logic       [NumPhases-1:0]             phase_ready;
+  logic       [NumPhases-1:0]             phase_clip;
+  logic       [NumPhases-1:0]             clip_logged_q;
+  logic       [NumPhases-1:0]             trim_limit_q;
 
   // Control
   logic                                   ctrl_rail_off;
@@ -218,8 +221,20 @@ module mrt_cal
         .ring_en_i   (ring_en_q[phase]),
         .eop_level_i (ontime_out_i.eop_level[phase]),
         .trim_o      (line_trim[phase]),
-        .ready_o     (phase_ready[phase])
+        .ready_o     (phase_ready[phase]),
+        .clip_o      (phase_clip[phase])
     );
+  end
+
+  // Report the first clipped delta of each phase after its last pass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_logged_q <= '0;
+      trim_limit_q  <= '0;
+    end else begin
+      clip_logged_q <= (clip_logged_q | phase_clip) & ~sar_pass[NumPhases-1:0];
+      trim_limit_q  <= phase_clip & ~clip_logged_q;
+    end
   end
 
   // Queue each replica step for the calibrated phases in fine mode
@@ -565,6 +580,7 @@ module mrt_cal
   assign cal_fault_o.result_cause = result_cause_q;
   assign cal_fault_o.aborted = NumLines'(sar_aborted | hold_drop);
   assign cal_fault_o.replica_step = track_step_up || track_step_down;
+  assign cal_fault_o.trim_limit = trim_limit_q;
 
   assign cal_ready_o.ready = phase_ready;
   assign cal_ready_o.calibrating = sar_busy[NumPhases-1:0];

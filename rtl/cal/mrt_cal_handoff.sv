@@ -21,7 +21,8 @@ module mrt_cal_handoff
     input  logic             ring_en_i,
     input  logic             eop_level_i,
     output logic [TrimW-1:0] trim_o,
-    output logic             ready_o
+    output logic             ready_o,
+    output logic             clip_o
 );
 
   localparam int unsigned QueueW = 8;
@@ -102,6 +103,7 @@ module mrt_cal_handoff
   assign apply_up = !sar_req_i && !restore_pending_q && (delta_slot || return_slot) && queue_up;
   assign apply_down = !sar_req_i && !restore_pending_q && (delta_slot || return_slot) && queue_down;
   assign apply_move = (apply_up && (trim_q != TrimTop)) || (apply_down && (trim_q != TrimBottom));
+  assign clip_o = (apply_up && (trim_q == TrimTop)) || (apply_down && (trim_q == TrimBottom));
 
   always_comb begin
     trim_d = trim_q;

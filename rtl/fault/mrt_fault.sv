@@ -50,6 +50,7 @@ module mrt_fault
       .result_valid_i (cal_fault_i.result_valid),
       .result_cause_i (result_cause),
       .aborted_i      (cal_fault_i.aborted),
+      .trim_limit_i   (cal_fault_i.trim_limit),
       .ready_i        (cal_ready_i.ready),
       .busy_i         (ontime_out_i.busy),
       .done_i         (ontime_out_i.done),

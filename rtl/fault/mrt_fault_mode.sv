@@ -8,6 +8,7 @@ module mrt_fault_mode
     input  logic       [ NumLines-1:0]              result_valid_i,
     input  cause_e     [ NumLines-1:0]              result_cause_i,
     input  logic       [ NumLines-1:0]              aborted_i,
+    input  logic       [NumPhases-1:0]              trim_limit_i,
     input  logic       [NumPhases-1:0]              ready_i,
     input  logic       [NumPhases-1:0]              busy_i,
     input  logic       [NumPhases-1:0]              done_i,
@@ -71,6 +72,18 @@ module mrt_fault_mode
         line_action_o[l] = ACT_TRACK_FREEZE;
       end else begin
         line_action_o[l] = ACT_COARSE_ONLY;
+      end
+    end
+
+    // Log a phase trim held at 0 or 63 against its line
+    // A clipped delta never meets a failed result of its line, because a
+    // failure empties the queue and leaves the phase coarse-only.
+    for (int p = 0; p < NumPhases; p++) begin
+      if (trim_limit_i[p] && !attempt_fail[p]) begin
+        line_raise_o[p]   = 1'b1;
+        line_cause_o[p]   = CAUSE_TRIM_LIMIT;
+        line_action_o[p]  = ACT_LOGGED;
+        line_repeats_o[p] = RepeatW'(1);
       end
     end
   end

@@ -84,7 +84,8 @@ package mrt_pkg;
     CAUSE_OC_PHASE      = 4'd11,
     CAUSE_OC_TOTAL      = 4'd12,
     CAUSE_OVERTEMP      = 4'd13,
-    CAUSE_HICCUP_LIMIT  = 4'd14
+    CAUSE_HICCUP_LIMIT  = 4'd14,
+    CAUSE_TRIM_LIMIT    = 4'd15
   } cause_e;
 
   // Cause log source kinds
@@ -299,6 +300,7 @@ package mrt_pkg;
     logic [NumLines-1:0][CauseW-1:0] result_cause;
     logic [NumLines-1:0]             aborted;
     logic                            replica_step;
+    logic [NumPhases-1:0]            trim_limit;
   } cal_fault_t;
 
   // Calibration engine to sequencer and on-time

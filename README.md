@@ -203,9 +203,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   while the second retry is held.
 - Each take-out of a phase whose line has given up starts a fresh attempt
   with its three retries, which adds four cause-log entries to every shed.
-- A tracking delta that would take a phase's trim below 0 or above 63 is
-  dropped at the trim hand-off, and no cause is raised for it, so the phase
-  runs on at the end code with no entry in the cause log.
 - The bracket check has no margin for drift during an attempt (see Drift
   during an attempt in the specification). The drift test logs one bracket
   failure at startup, whose retry passes.
