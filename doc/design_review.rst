@@ -17,7 +17,8 @@ found from a known issue of that fix, and changes which rail states drop a
 held retry. R22 was found by the boost load-step tests, and its fix changes
 the boost pick. A later review of R20 to R22, given only the requirements,
 the plan and the specification, found R23 to R30 in the retry and replica
-tracking rules and no fault in R22. The table below gives each failing case,
+tracking rules and no fault in R22. A review of release 1.0 found R31 to R35
+in the calibration and recovery rules, and its fix of R33 settles R30. The table below gives each failing case,
 its severity, the fix and the test or run that covers it. A case whose test
 is not written yet says so.
 
@@ -405,3 +406,11 @@ is not written yet says so.
      - The first clipped delta after the line's last pass logs cause 15
        (trim at its limit) against the line, with action logged.
      - ``top_drift_trim_limit``
+   * - R35
+     - A line that has given up starts a fresh attempt with three retries at
+       every take-out of its phase, so each shed adds four entries to the
+       16-entry log. Shedding at light load pushes every other cause out.
+     - medium
+     - A line that has given up logs no failed attempt until it passes or
+       the rail is in OFF.
+     - ``top_log_dead_line_takeout``

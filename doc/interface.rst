@@ -1549,8 +1549,14 @@ A cause that finds its own slot still waiting is dropped and counted in
 LOG_STATUS.DROPPED. The
 timestamp is the microsecond count of the cycle in which the cause was
 raised. The repeat count of a line entry is its number of failed attempts in
-a row (1 to 4), and of a rail entry 1. LOG_TIME and LOG_ENTRY read 0 while
-the log is empty.
+a row (1 to 4), of a trim-limit entry 1 and of a rail entry 1. LOG_TIME and
+LOG_ENTRY read 0 while the log is empty.
+
+A line that has given up logs no further failed attempt until it passes or
+the rail is in OFF. Without this bound every take-out of a phase whose line
+is dead would start a fresh attempt and add four entries, so shedding at
+light load would push every other cause out of the log. The line's give-up
+stays its newest entry, and CAL_TABLE still takes every result.
 
 Bad pulses
 ~~~~~~~~~~

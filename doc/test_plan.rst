@@ -237,8 +237,23 @@ because the feature or the test is not built yet.
      - written, the bracket failure comes at startup because the
        non-monotonic trim acts from time zero
    * - Replica drift raised before a step past DRIFT_BOUND, no delta from
-       the bad window, and a passing retry
-     - ``top_replica_drift``
+       the bad window, and a passing retry whose code the phases follow
+     - ``top_replica_drift``, ``tb_cal_replica_drift``
+     - written
+   * - A phase trim walked into code 63 by tracking deltas, logged once
+     - ``top_drift_trim_limit``
+     - written
+   * - Background attempts of coarse-only phases in rotation at 1.5 MHz and
+       1.52 V, trial codes written during their pulses, held retries started
+       on the window grid from a window start inside a pulse
+     - ``top_retry_in_pulse_1m5``
+     - written
+   * - A take-out recalibration absorbed by a held retry that the rail drops
+     - ``top_recal_after_drop``
+     - written
+   * - A dead line taken out and added back ten times, then a cause of
+       another source still logged
+     - ``top_log_dead_line_takeout``
      - written
    * - Request held by MIN_OFF and served past a phase over its current limit
      - ``top_pending_passes_held_phase``

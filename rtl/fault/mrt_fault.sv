@@ -37,6 +37,7 @@ module mrt_fault
   logic    [NumPhases-1:0][RepeatW-1:0] phase_repeats;
   logic    [NumPhases-1:0]              fine_mode;
   cause_e  [ NumLines-1:0]              result_cause;
+  logic                                 rail_off;
 
   always_comb begin
     for (int l = 0; l < NumLines; l++) begin
@@ -51,6 +52,7 @@ module mrt_fault
       .result_cause_i (result_cause),
       .aborted_i      (cal_fault_i.aborted),
       .trim_limit_i   (cal_fault_i.trim_limit),
+      .rail_off_i     (rail_off),
       .ready_i        (cal_ready_i.ready),
       .busy_i         (ontime_out_i.busy),
       .done_i         (ontime_out_i.done),
@@ -114,6 +116,8 @@ module mrt_fault
       .rail_action_o     (rail_action),
       .rail_index_o      (rail_index)
   );
+
+  assign rail_off = (rail_state == RAIL_OFF);
 
   // Gather the causes in log order
   logic    [NumSlots-1:0]               slot_raise;

@@ -9,6 +9,7 @@ module mrt_fault_mode
     input  cause_e     [ NumLines-1:0]              result_cause_i,
     input  logic       [ NumLines-1:0]              aborted_i,
     input  logic       [NumPhases-1:0]              trim_limit_i,
+    input  logic                                    rail_off_i,
     input  logic       [NumPhases-1:0]              ready_i,
     input  logic       [NumPhases-1:0]              busy_i,
     input  logic       [NumPhases-1:0]              done_i,
@@ -54,6 +55,7 @@ module mrt_fault_mode
   logic [NumLines-1:0]             give_up_d;
   logic [NumLines-1:0]             retry_q;
   logic [NumLines-1:0]             give_up_q;
+  logic [NumLines-1:0]             gave_up_q;
 
   always_comb begin
     for (int l = 0; l < NumLines; l++) begin
@@ -63,7 +65,7 @@ module mrt_fault_mode
       retries_en[l]     = result_valid_i[l] || aborted_i[l];
       retries_d[l]      = retry_d[l] ? retries_q[l] + 1'b1 : '0;
 
-      line_raise_o[l]   = attempt_fail[l];
+      line_raise_o[l]   = attempt_fail[l] && !gave_up_q[l];
       line_cause_o[l]   = result_cause_i[l];
       line_repeats_o[l] = RepeatW'(retries_q[l]) + 1'b1;
       if (retry_d[l]) begin
@@ -85,6 +87,19 @@ module mrt_fault_mode
         line_action_o[p]  = ACT_LOGGED;
         line_repeats_o[p] = RepeatW'(1);
       end
+    end
+  end
+
+  // Keep a line that gave up out of the log until it passes or the rail is off
+  // Each take-out of its phase starts a fresh attempt, so a dead line would
+  // otherwise log four entries at every shed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gave_up_q <= '0;
+    end else if (rail_off_i) begin
+      gave_up_q <= '0;
+    end else begin
+      gave_up_q <= (gave_up_q | give_up_d) & ~attempt_pass;
     end
   end
 

@@ -56,9 +56,11 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
 - Fault manager with a 16-entry cause log, three retries, coarse-only
   fallback with a background recovery attempt on the line (its retries a
   window or two apart and kept through a hiccup or a shutdown, so a phase
-  recovers from a transient stop), tracking freeze, and latch, shutdown or
-  hiccup responses to overvoltage, undervoltage, overcurrent and
-  over-temperature.
+  recovers from a transient stop), a take-out recalibration that survives a
+  dropped retry, a trim-limit cause for a phase held at code 0 or 63, a
+  dead line kept out of the log after its give-up, tracking freeze, and
+  latch, shutdown or hiccup responses to overvoltage, undervoltage,
+  overcurrent and over-temperature.
 - Current sense with offset and gain correction, a sharing loop and
   telemetry.
 - APB4 registers with shadow groups applied at safe points, and a C header
@@ -201,8 +203,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   for the present design: the hiccup at 410 us comes between the first
   failure (402 us) and the first retry (416 us), and the shutdown at 419 us
   while the second retry is held.
-- Each take-out of a phase whose line has given up starts a fresh attempt
-  with its three retries, which adds four cause-log entries to every shed.
+- The coverage, cover point and CI time rows of Measured results were
+  measured before the fixes of the design review's R31 to R35. Those fixes
+  add four tests (`top_replica_drift` gained a check instead) and the cover
+  point `phase_line_trim_limit`, which have not been through `make coverage`
+  or `.ci/run` yet.
 - The bracket check has no margin for drift during an attempt (see Drift
   during an attempt in the specification). The drift test logs one bracket
   failure at startup, whose retry passes.
