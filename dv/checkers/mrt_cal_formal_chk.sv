@@ -40,10 +40,10 @@ module mrt_cal_sar_chk
   localparam logic signed [DevW-1:0] DevZero = '0;
   localparam logic [3:0] WindowBound = 4'd11;
   localparam logic [6:0] GapMin = 7'd16;
-  // A switching coarse-only phase takes a code only between its pulses, so
-  // the line may wait for the longest pulse (C of 511 plus four edges).
-  localparam int unsigned LineWaitW = CoarseW + 1;
-  localparam logic [LineWaitW-1:0] LineWaitLimit = LineWaitW'((1 << CoarseW) + 4);
+  // The line takes each requested code within two cycles, as the proof
+  // assumes, in rotation too, because no attempt runs in a launching pulse.
+  localparam int unsigned LineWaitW = 2;
+  localparam logic [LineWaitW-1:0] LineWaitLimit = 2'd2;
 
   logic                                    launch;
   logic                                    pass;
@@ -293,7 +293,7 @@ module mrt_cal_sar_chk
   env_line_takes_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (trim_req_o && (trim_i != trim_code_o)) |-> (line_wait_q <= LineWaitLimit))
-  else $error("line took more than the longest pulse to follow the requested code");
+  else $error("line took more than two cycles to follow the requested code");
 
 endmodule
 
