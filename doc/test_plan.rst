@@ -136,7 +136,8 @@ because the feature or the test is not built yet.
      - ``make formal`` (hand-off proof), ``top_shed_retry_addback``,
        ``tb_cal_add_continue_coarse``
      - written
-   * - Replica glitch never moves a phase trim
+   * - Replica glitch never moves a phase trim, and a retry that passes
+       moves the phases by its change of code
      - ``top_fault_glitch_replica``, ``top_fault_glitch_persistent``
      - written
    * - Shed phase receives the tracking deltas before it is ready again

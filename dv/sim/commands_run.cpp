@@ -355,52 +355,55 @@ int run_step(const SimOptions& options_in) {
   return report.finish();
 }
 
-// A phase whose trim sits at 0 or 63 when the replica's followed code steps
-// on past it is logged once, against its line, with cause 15 and action
-// logged. The followed code moves with each tracking step, taken while
-// CAL_RESULT shows the replica passed, and jumps to the code of each later
-// pass, which the phases receive as one delta per code.
-void trim_limit_check(Session& session, uint64_t pgood, uint64_t end) {
-  Report& report = session.report();
+// Steps of the code that the phases follow, as (time, direction), from one
+// time to another: each tracking step taken while CAL_RESULT shows the
+// replica passed, and at each later pass the difference to its code
+std::vector<std::pair<uint64_t, int>> followed_steps(Session& session, uint64_t from, uint64_t to) {
   Bench& bench = session.bench();
   const auto& results = session.cal_results();
+  auto passed_in = [&](const Sampled& result) { return ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0; };
   auto replica_passed = [&](uint64_t time_ps) {
     bool passed = false;
     for (const auto& result : results) {
-      if (result.time_ps <= time_ps) passed = ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0;
+      if (result.time_ps <= time_ps) passed = passed_in(result);
     }
     return passed;
   };
-
-  // Steps of the followed code, as (time, direction)
   std::vector<std::pair<uint64_t, int>> steps;
-  int followed = trim_at(session, kReplicaLine, pgood);
-  bool was_passed = replica_passed(pgood);
-  uint64_t last_ps = pgood;
-  auto take_pass = [&](uint64_t time_ps) {
-    const int code = trim_at(session, kReplicaLine, time_ps);
-    for (; followed != code; followed += code > followed ? 1 : -1) steps.push_back({time_ps, code > followed ? 1 : -1});
+  int followed = trim_at(session, kReplicaLine, from);
+  bool was_passed = replica_passed(from);
+  uint64_t last_ps = from;
+  auto take_passes = [&](uint64_t until_ps) {
+    for (const auto& result : results) {
+      if (result.time_ps <= last_ps || result.time_ps > until_ps) continue;
+      if (passed_in(result) && !was_passed) {
+        const int code = trim_at(session, kReplicaLine, result.time_ps);
+        for (; followed != code; followed += code > followed ? 1 : -1) {
+          steps.push_back({result.time_ps, code > followed ? 1 : -1});
+        }
+      }
+      was_passed = passed_in(result);
+    }
   };
   for (const auto& change : bench.pulses().trim_changes()) {
-    if (change.line != kReplicaLine || change.time_ps < pgood || change.time_ps > end) continue;
-    for (const auto& result : results) {
-      if (result.time_ps <= last_ps || result.time_ps > change.time_ps) continue;
-      const bool passed = ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0;
-      if (passed && !was_passed) take_pass(result.time_ps);
-      was_passed = passed;
-    }
+    if (change.line != kReplicaLine || change.time_ps < from || change.time_ps > to) continue;
+    take_passes(change.time_ps);
     last_ps = change.time_ps;
     if (was_passed && replica_passed(change.time_ps) && std::abs(change.to - change.from) == 1) {
       steps.push_back({change.time_ps, change.to - change.from});
       followed = change.to;
     }
   }
-  for (const auto& result : results) {
-    if (result.time_ps <= last_ps || result.time_ps > end) continue;
-    const bool passed = ((result.word >> (kPassedLsb + kReplicaLine)) & 1u) != 0;
-    if (passed && !was_passed) take_pass(result.time_ps);
-    was_passed = passed;
-  }
+  take_passes(to);
+  return steps;
+}
+
+// A phase whose trim sits at 0 or 63 when the replica's followed code steps
+// on past it is logged once, against its line, with cause 15 and action
+// logged
+void trim_limit_check(Session& session, uint64_t pgood, uint64_t end) {
+  Report& report = session.report();
+  const std::vector<std::pair<uint64_t, int>> steps = followed_steps(session, pgood, end);
 
   std::vector<std::string> misses;
   std::string listed;
@@ -751,11 +754,26 @@ int run_fault(const SimOptions& options) {
         if (line == kReplicaLine) {
           // Tracking compares every window with its partner, so the glitch must be seen
           if (!glitch) misses.push_back("no measurement-glitch cause logged for the replica");
+          // A bad window moves no phase. A retry that passes hands its code
+          // to the phases, so from then on they follow the replica's code.
           if (!options.temp.is_step) {
+            const auto steps = followed_steps(session, inject, end);
+            const uint64_t allowed = steps.empty() ? end : steps.front().first - std::min(steps.front().first, kPsPerUs);
+            int moved = 0;
+            for (const auto& step : steps) moved += step.second;
             for (const auto& change : bench.pulses().trim_changes()) {
-              if (change.line < kNumPhases && change.phase_fine && change.time_ps >= inject) {
-                misses.push_back(format("phase %d trim %d->%d at %.3f us after the burst", change.line, change.from,
-                                        change.to, ps_to_us(change.time_ps)));
+              if (change.line < kNumPhases && change.phase_fine && change.time_ps >= inject && change.time_ps < allowed) {
+                misses.push_back(format("phase %d trim %d->%d at %.3f us after the burst, before the replica passed",
+                                        change.line, change.from, change.to, ps_to_us(change.time_ps)));
+              }
+            }
+            for (int phase = 0; phase < session.enabled_phases(); ++phase) {
+              const int before = trim_at(session, phase, inject);
+              const int after = trim_at(session, phase, end);
+              if (after - before != std::clamp(before + moved, 0, kLastCode) - before) {
+                misses.push_back(format("phase %d trim %d after the burst and %d at the end, the replica's passes "
+                                        "moved its code by %+d",
+                                        phase, before, after, moved));
               }
             }
           }
