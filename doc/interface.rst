@@ -1173,9 +1173,11 @@ A retry is dropped instead of started in these cases:
 
 A failure in OFF that is answered in OFF keeps its held retry, which runs on
 its window grid while the rail stays off, so an attempt started through
-CAL_CTRL with the rail off is retried as usual. A drop wins over a window start in the same cycle. No attempt
-starts, the line's retry count starts again from 0 and GAVE_UP stays clear,
-so a phase line stays in coarse-only mode until its next pass. From OFF and
+CAL_CTRL with the rail off is retried as usual. A drop wins over a window
+start in the same cycle. No attempt starts for the retry, the line's retry
+count starts again from 0 and GAVE_UP stays clear, so a phase line stays in
+coarse-only mode until its next pass. A take-out request that the line took
+over still stands and starts its own attempt (see Attempt starts). From OFF and
 LATCHED the rail can only run again through OFF and CALIBRATE, whose startup
 attempt calibrates every enabled line from a retry count of 0, and a later
 CAL_CTRL start on the line calibrates it afresh. An attempt that is already
