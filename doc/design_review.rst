@@ -372,8 +372,8 @@ is not written yet says so.
      - The replica keeps the code that the phases follow. A pass after an
        earlier one since OFF queues the difference to the phases as deltas,
        one per cycle, through the usual hand-off between pulses.
-     - ``top_replica_drift`` (phases follow the replica, DRIFT_BOUND 1),
-       ``tb_cal_replica_drift``
+     - ``top_replica_retry_rebase`` (34 to 42, refused at 43, retry at 43),
+       ``top_replica_drift`` (DRIFT_BOUND 1), ``tb_cal_replica_drift``
    * - R32
      - Line 5 stops for 20 us and its recovery retry is held. PHASE_EN bit 5
        is cleared, so the phase drains and asks for its recalibration, which

@@ -239,7 +239,8 @@ because the feature or the test is not built yet.
        non-monotonic trim acts from time zero
    * - Replica drift raised before a step past DRIFT_BOUND, no delta from
        the bad window, and a passing retry whose code the phases follow
-     - ``top_replica_drift``, ``tb_cal_replica_drift``
+     - ``top_replica_drift``, ``top_replica_retry_rebase``,
+       ``tb_cal_replica_drift``
      - written
    * - A phase trim walked into code 63 by tracking deltas, logged once
      - ``top_drift_trim_limit``

@@ -205,7 +205,7 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   while the second retry is held.
 - The coverage, cover point and CI time rows of Measured results were
   measured before the fixes of the design review's R31 to R35. Those fixes
-  add four tests (`top_replica_drift` gained a check instead) and the cover
+  add five tests (`top_replica_drift` gained a check as well) and the cover
   point `phase_line_trim_limit`, which have not been through `make coverage`
   or `.ci/run` yet.
 - The bracket check has no margin for drift during an attempt (see Drift
