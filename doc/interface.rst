@@ -339,8 +339,8 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
    * - 0x050
      - BOOST_CFG
      - RW
-     - ON (8:0), OFF (24:16), EN (31)
-     - 100, 60, 1
+     - ON (8:0), SETTLE (15:9), OFF (24:16), EN (31)
+     - 100, 0, 60, 1
      - loop
    * - 0x054
      - RAMP1_CFG
@@ -719,14 +719,25 @@ limit.
 Boost
 ~~~~~
 
-Boost is evaluated at edge E0+1 of each sample. It sets when e > ON, clears
-when e < OFF and holds in between. It is cleared at any edge while
-BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets boost
-still adds its KI x e, because the freeze takes effect from the next sample.
-The soft-start hold works the other way round: the sample that releases it is
-still frozen. While boost is high the integrator is frozen, every shed phase
-is added, and the sequencer starts each phase once without waiting for a
-trigger (see Phase sequencer, Boost starts).
+Boost is evaluated at edge E0+1 of each sample. It sets when e > ON and boost
+is armed, clears when e < OFF and holds in between. It is cleared at any edge
+while BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets
+boost still adds its KI x e, because the freeze takes effect from the next
+sample.
+
+Boost is armed after reset. A sample with e < -ON disarms it, and it is
+armed again by the sample that completes a run of (SETTLE + 4) x 16 samples
+in a row, each taken with boost low and with -OFF <= e <= OFF. A sample taken
+with boost high, or outside that band, starts the run afresh. Arming is
+evaluated at edge E0+1 like boost, in every rail state. With SETTLE at 0 and
+samples 16 cycles apart the run takes 64 samples, 2.56 us.
+
+While the load keeps rising, boost can set again on each new dip. Once the
+output has overshot by more than ON, the recovery is left to the loop until
+the error has settled. Without this rule a boost that sets on the dip after
+its own overshoot starts every phase together again, and the rail can be
+held in a cycle of dips and overshoots at a constant load. The run has a
+floor of 64 samples at every setting for the same reason.
 
 Overvoltage and undervoltage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

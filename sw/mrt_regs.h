@@ -186,10 +186,13 @@
 /* BOOST_CFG, read-write */
 #define MRT_BOOST_CFG_OFFSET                     0x050u
 #define MRT_BOOST_CFG_RESET                      0x803C0064u
-#define MRT_BOOST_CFG_RW_MASK                    0x81FF01FFu
+#define MRT_BOOST_CFG_RW_MASK                    0x81FFFFFFu
 #define MRT_BOOST_CFG_ON_SHIFT                   0u
 #define MRT_BOOST_CFG_ON_WIDTH                   9u
 #define MRT_BOOST_CFG_ON_MASK                    0x000001FFu
+#define MRT_BOOST_CFG_SETTLE_SHIFT               9u
+#define MRT_BOOST_CFG_SETTLE_WIDTH               7u
+#define MRT_BOOST_CFG_SETTLE_MASK                0x0000FE00u
 #define MRT_BOOST_CFG_OFF_SHIFT                  16u
 #define MRT_BOOST_CFG_OFF_WIDTH                  9u
 #define MRT_BOOST_CFG_OFF_MASK                   0x01FF0000u

@@ -79,6 +79,11 @@ module mrt_vloop_chk
   logic signed [  Ramp2AccW-1:0] ramp2_floor_level;
   logic signed [  Ramp2AccW-1:0] ramp2_start_level;
   logic signed [  Ramp2AccW-1:0] ramp2_slope_step;
+  logic        [           12:0] settle_run_d;
+  logic        [           12:0] settle_run_q;
+  logic        [           12:0] settle_need;
+  logic                          settle_band;
+  logic                          boost_armed_q;
   logic        [LimitCountW-1:0] ov_run_q;
   logic        [LimitCountW-1:0] uv_run_q;
   logic        [LimitCountW-1:0] ov_need;
@@ -169,6 +174,29 @@ module mrt_vloop_chk
 
   // Release boost on a sample below OFF or outside REGULATE
   assign boost_release = !boost_allowed || (err_valid_q0_i && err_wide < boost_off_level);
+
+  // Count in-band samples in a row with boost low, arm boost on the last one
+  // that SETTLE asks for and disarm it on a sample below -ON
+  assign settle_band = (err_wide <= boost_off_level) && (-err_wide <= boost_off_level);
+  assign settle_need = 13'((loop_cfg_i.boost_settle + 8'd4) * 16);
+  assign settle_run_d = (vloop_seq_i.boost || !settle_band) ? 13'd0 :
+                        (settle_run_q == 13'd4096) ? settle_run_q : settle_run_q + 13'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_run_q  <= '0;
+      boost_armed_q <= 1'b1;
+    end else begin
+      if (err_valid_q0_i) begin
+        settle_run_q <= settle_run_d;
+      end
+      if (err_valid_q0_i && -err_wide > boost_on_level) begin
+        boost_armed_q <= 1'b0;
+      end else if (err_valid_q0_i && settle_run_d >= settle_need) begin
+        boost_armed_q <= 1'b1;
+      end
+    end
+  end
 
   // Take a COUNT of 0 as 1
   assign ov_need = (limit_cfg_i.ov_count == '0) ? LimitCountW'(1) : limit_cfg_i.ov_count;
@@ -322,9 +350,13 @@ module mrt_vloop_chk
   else $error("boost outside REGULATE or with BOOST_CFG.EN clear");
 
   boost_set_a :
-  assert property (err_valid_q0_i && boost_allowed && err_wide > boost_on_level |=>
-                   vloop_seq_i.boost)
+  assert property (err_valid_q0_i && boost_allowed && boost_armed_q &&
+                   err_wide > boost_on_level |=> vloop_seq_i.boost)
   else $error("boost not set by a sample above ON");
+
+  boost_disarmed_a :
+  assert property (err_valid_q0_i && !vloop_seq_i.boost && !boost_armed_q |=> !vloop_seq_i.boost)
+  else $error("boost set after an overshoot before the error settled");
 
   boost_clear_a :
   assert property (err_valid_q0_i && boost_allowed && err_wide <= boost_on_level &&
@@ -332,7 +364,8 @@ module mrt_vloop_chk
   else $error("boost not cleared by a sample below OFF");
 
   boost_rise_a :
-  assert property ($rose(vloop_seq_i.boost) |-> $past(err_valid_q0_i && err_wide > boost_on_level))
+  assert property ($rose(vloop_seq_i.boost) |->
+                   $past(err_valid_q0_i && boost_armed_q && err_wide > boost_on_level))
   else $error("boost rose without a sample above ON");
 
   boost_fall_a :

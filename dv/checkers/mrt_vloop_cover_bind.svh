@@ -1,7 +1,10 @@
 // Voltage loop cover binding
 
 bind mrt_vloop mrt_vloop_cover u_vloop_cover (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .boost_i(vloop_seq_o.boost)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .boost_i       (vloop_seq_o.boost),
+    .boost_armed_i (boost_armed_q1),
+    .sample_valid_i(adc_err_valid_q0),
+    .above_on_i    (err_wide > $signed({2'b00, loop_cfg_i.boost_on}))
 );

@@ -45,6 +45,7 @@ LoopConfig loop_config(const RegisterFile& registers) {
   const uint32_t boost = registers.live(reg::kBoostCfg);
   config.boost_on = static_cast<int>(boost & 0x1FF);
   config.boost_off = static_cast<int>((boost >> 16) & 0x1FF);
+  config.boost_settle = static_cast<int>((boost >> 9) & 0x7F);
   config.boost_enable = (boost >> 31) & 1u;
   const uint32_t ramp1 = registers.live(reg::kRamp1Cfg);
   config.ramp1_gain = ramp1 & 0xFFFF;
@@ -65,6 +66,8 @@ void LoopModel::reset() {
   d_prev_ = 0;
   u_new_ = false;
   boost_ = false;
+  settle_run_ = 0;
+  boost_armed_ = true;
   a1_ = 0;
   a2_ = 0;
   ramp_ = 0;
@@ -117,6 +120,8 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
 
   // PID stage one and boost at the edge after the sample
   bool boost_next = boost_;
+  int settle_run_next = settle_run_;
+  bool boost_armed_next = boost_armed_;
   const bool stage1_valid_next = cycle.sample_valid;
   int64_t p1_next = p1_, d1_next = d1_, integ_in1_next = integ_in1_;
   if (cycle.sample_valid) {
@@ -126,10 +131,23 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
     // Frozen by boost or by the soft-start hold of the sample's own cycle, so
     // the sample that releases the hold does not integrate
     integ_in1_next = (boost_ || !cycle.running) ? 0 : int64_t{config.ki} * error;
-    if (error > config.boost_on) boost_next = true;
+    if (error > config.boost_on && boost_armed_) boost_next = true;
     if (error < config.boost_off) boost_next = false;
   }
   if (!config.boost_enable || !cycle.regulate) boost_next = false;
+
+  // A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
+  // within OFF with boost low arm it
+  if (cycle.sample_valid) {
+    const int error = cycle.sample;
+    const bool in_band = error >= -config.boost_off && error <= config.boost_off;
+    settle_run_next = (boost_ || !in_band) ? 0 : std::min(settle_run_ + 1, 4096);
+    if (error < -config.boost_on) {
+      boost_armed_next = false;
+    } else if (!boost_ && in_band && settle_run_next >= (config.boost_settle + 4) * 16) {
+      boost_armed_next = true;
+    }
+  }
 
   // Rail not running clears the state
   if (!cycle.running) {
@@ -155,6 +173,8 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
   u_new_ = u_new && cycle.running;
   u_sample_edge_ = u_sample_edge;
   boost_ = boost_next;
+  settle_run_ = settle_run_next;
+  boost_armed_ = boost_armed_next;
   a1_ = a1_next;
   a2_ = a2_next;
   ramp_ = ramp_next;

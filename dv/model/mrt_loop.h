@@ -15,6 +15,7 @@ struct LoopConfig {
   bool boost_enable = true;
   int boost_on = 100;
   int boost_off = 60;
+  int boost_settle = 0;
   uint32_t ramp1_gain = 21;
   uint32_t ramp1_leak = 10;
   int ramp2_start = 40;
@@ -49,6 +50,7 @@ class LoopModel {
   int64_t ramp_one() const { return a1_; }
   int64_t ramp_two() const { return a2_; }
   bool boost() const { return boost_; }
+  bool boost_armed() const { return boost_armed_; }
   bool trigger() const { return trigger_; }
   bool held_off() const { return trigger_ || trigger_before_; }
   int64_t integrator() const { return integrator_; }
@@ -77,6 +79,10 @@ class LoopModel {
   uint64_t u_sample_edge_ = 0;
 
   bool boost_ = false;
+
+  // In-band samples in a row since the last boost, and whether boost may set
+  int settle_run_ = 0;
+  bool boost_armed_ = true;
 
   // Ramp, with the gain of the previous cycle
   int64_t a1_ = 0;

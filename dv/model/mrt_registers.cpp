@@ -25,7 +25,7 @@ std::vector<RegDef> build_table() {
       {"PID_KI", 0x044, A::kReadWrite, 0xFFFF, 4, G::kLoop},
       {"PID_KD", 0x048, A::kReadWrite, 0xFFFF, 0, G::kLoop},
       {"PID_INT_LIMIT", 0x04C, A::kReadWrite, 0xFFFF, 4096, G::kLoop},
-      {"BOOST_CFG", 0x050, A::kReadWrite, 0x81FF01FF, 100u | (60u << 16) | (1u << 31), G::kLoop},
+      {"BOOST_CFG", 0x050, A::kReadWrite, 0x81FFFFFF, 100u | (60u << 16) | (1u << 31), G::kLoop},
       {"RAMP1_CFG", 0x054, A::kReadWrite, 0x000FFFFF, 21u | (10u << 16), G::kLoop},
       {"RAMP2_CFG", 0x058, A::kReadWrite, kWordMask, 40u | (128u << 16), G::kLoop},
       {"RAMP2_FLOOR", 0x05C, A::kReadWrite, 0xFFFF, 0xFFD8, G::kLoop},

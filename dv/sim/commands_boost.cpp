@@ -49,24 +49,40 @@ struct StatusRead {
 };
 
 // Boost as the specification gives it, from the error samples at the ports:
-// set when e > ON and cleared when e < OFF at the edge after a sample
-// registers, and cleared at any edge outside REGULATE or with EN low
+// set when e > ON while armed and cleared when e < OFF at the edge after a
+// sample registers, and cleared at any edge outside REGULATE or with EN low.
+// A sample below -ON disarms it until (SETTLE + 4) x 16 samples in a row with
+// boost low have been within OFF of the reference.
 class BoostWatch : public PortObserver {
  public:
-  BoostWatch(int on, int off, bool enable) : on_(on), off_(off), enable_(enable) {}
+  BoostWatch(int on, int off, int settle, bool enable) : on_(on), off_(off), settle_(settle), enable_(enable) {}
 
   void on_edge(const PortSample& sample) override {
     if (!sample.rst_n || sample.cycle == 0) {
       boost_ = false;
       due_ = false;
+      armed_ = true;
+      run_ = 0;
       return;
     }
     bool next = boost_;
+    const bool was_armed = armed_;
     if (due_) {
-      if (error_ > on_) next = true;
+      if (error_ > on_ && armed_) next = true;
       if (error_ < off_) next = false;
     }
     if (!enable_ || !sample.pgood) next = false;
+    if (due_) {
+      const bool in_band = error_ >= -off_ && error_ <= off_;
+      run_ = (boost_ || !in_band) ? 0 : std::min(run_ + 1, 4096);
+      if (error_ < -on_) {
+        armed_ = false;
+      } else if (!boost_ && in_band && run_ >= (settle_ + 4) * 16) {
+        if (!armed_) rearms_.push_back(edge_of(sample));
+        armed_ = true;
+      }
+      if (!was_armed && !boost_ && error_ > on_) ++blocked_;
+    }
     const uint64_t edge = sample.cycle;
     if (stages_.empty() || stages_.back().second != sample.ps_en) stages_.push_back({edge - 1, sample.ps_en});
     if (due_) samples_.push_back({edge, error_, next});
@@ -108,12 +124,21 @@ class BoostWatch : public PortObserver {
 
   const std::vector<BoostChange>& changes() const { return changes_; }
   const std::vector<ErrorSample>& samples() const { return samples_; }
+  const std::vector<uint64_t>& rearms() const { return rearms_; }
+  int blocked() const { return blocked_; }
 
  private:
+  static uint64_t edge_of(const PortSample& sample) { return sample.cycle; }
+
   int on_;
   int off_;
+  int settle_;
   bool enable_;
   bool boost_ = false;
+  bool armed_ = true;
+  int run_ = 0;
+  int blocked_ = 0;
+  std::vector<uint64_t> rearms_;
   bool due_ = false;
   int error_ = 0;
   std::vector<BoostChange> changes_;
@@ -223,7 +248,8 @@ void hysteresis_check(Session& session, const BoostWatch& watch, const std::vect
   for (const auto& change : watch.changes()) {
     if (change.edge >= step_edge) session.report().out() << format(" %s@%llu", change.high ? "on" : "off", static_cast<unsigned long long>(change.edge));
   }
-  session.report().out() << "\n";
+  session.report().out() << format("\nboost armed again %zu times, %d samples above ON while disarmed\n",
+                                    watch.rearms().size(), watch.blocked());
   if (entry == 0) misses.push_back(format("no sample after the step was above ON %d", on));
   if (entry != 0 && exit == 0) misses.push_back("boost never cleared after the step");
 
@@ -450,6 +476,30 @@ void add_check(Session& session, uint32_t stages_before, uint64_t entry) {
                          misses);
 }
 
+// Within the recovery band from the settling time after the step to the end
+// of the run
+void settle_check(Session& session, uint64_t at, uint64_t end, uint64_t settle) {
+  const SimOptions& options = session.options();
+  const RailMonitor& rail = session.bench().rail();
+  const double band = options.recovery_band * options.vout;
+  const uint64_t outside = rail.last_outside(at, end, options.vout, band);
+  const double vref = options.vout;
+  std::vector<std::string> misses;
+  if (end <= at + settle) misses.push_back("the run ends before the settling time");
+  if (outside >= at + settle) {
+    misses.push_back(format("outside %.1f mV at %.3f us, %.3f us after the step", band * 1e3, ps_to_us(outside),
+                            ps_to_us(outside - at)));
+  }
+  if (rail.pgood_fall_count() > 0) misses.push_back("power good fell");
+  session.report().check("settling", misses.empty(),
+                         format("last outside %.1f mV (1%% of %.3f V) %.3f us after the step, limit %.1f us, checked to "
+                                "%.1f us; %.2f mV below and %.2f mV above after the step",
+                                band * 1e3, options.vout, outside > at ? ps_to_us(outside - at) : 0.0, ps_to_us(settle),
+                                ps_to_us(end), (vref - rail.min_vout(at, end)) * 1e3,
+                                (rail.max_vout(at, end) - vref) * 1e3),
+                         misses);
+}
+
 }  // namespace
 
 int run_boost(const SimOptions& options) {
@@ -469,7 +519,7 @@ int run_boost(const SimOptions& options) {
   SimOptions plain = options;
   plain.settings.push_back({"BOOST_CFG", "EN", 0});
   double plain_undershoot = 0.0;
-  {
+  if (!options.boost_only) {
     Session session(plain, report);
     if (!start_run(session, "boost disabled")) return report.finish();
     const StepRun run = run_step_with_reads(session, at, end);
@@ -493,36 +543,65 @@ int run_boost(const SimOptions& options) {
   session.read("BOOST_CFG", config);
   const int on = static_cast<int>(session.field_of("BOOST_CFG", "ON", config));
   const int off = static_cast<int>(session.field_of("BOOST_CFG", "OFF", config));
+  const int settle = static_cast<int>(session.field_of("BOOST_CFG", "SETTLE", config));
   const bool enable = session.field_of("BOOST_CFG", "EN", config) != 0;
   uint32_t dwell = 0;
   session.read("SHED_DWELL", dwell);
   const bool shedding = session.field_of("SHED_DWELL", "EN", dwell) != 0;
-  report.out() << format("BOOST_CFG: ON %d (%.1f mV), OFF %d (%.1f mV), EN %d\n", on, on * kAdcLsbV * 1e3, off,
-                         off * kAdcLsbV * 1e3, enable);
-  BoostWatch watch(on, off, enable);
+  report.out() << format("BOOST_CFG: ON %d (%.1f mV), OFF %d (%.1f mV), SETTLE %d (%d samples), EN %d\n", on,
+                         on * kAdcLsbV * 1e3, off, off * kAdcLsbV * 1e3, settle, (settle + 4) * 16, enable);
+  BoostWatch watch(on, off, settle, enable);
   session.bench().add_observer(&watch);
   const StepRun run = run_step_with_reads(session, at, end);
   double vref = 0.0;
   const double undershoot = undershoot_of(session, at, end, vref);
 
   if (!enable) report.fail("boost setup", "BOOST_CFG.EN is 0");
-  status_check(session, watch, run.reads, at);
-  uint64_t entry = 0;
-  uint64_t exit = 0;
-  hysteresis_check(session, watch, run.reads, on, off, at, entry, exit);
-  uint32_t pulse_config = 0;
-  session.read("PULSE_CFG", pulse_config);
-  const uint32_t min_off = session.field_of("PULSE_CFG", "MIN_OFF", pulse_config);
-  starts_check(session, watch, entry, exit, min_off, at / kClockPeriodPs);
-  once_check(session, watch, min_off, at / kClockPeriodPs);
-  if (shedding) add_check(session, run.stages_before, entry);
-  report.check("undershoot with boost", undershoot <= plain_undershoot,
-               format("%.2f mV with boost, %.2f mV without (reference %.4f V)", undershoot * 1e3, plain_undershoot * 1e3,
-                      vref),
-               undershoot <= plain_undershoot
-                   ? std::vector<std::string>{}
-                   : std::vector<std::string>{format("%.2f mV with boost is worse than %.2f mV without", undershoot * 1e3,
-                                                     plain_undershoot * 1e3)});
+
+  // Largest error sample after the step
+  int largest = kAdcMin;
+  for (const auto& sample : watch.samples()) {
+    if (sample.edge * kClockPeriodPs >= at) largest = std::max(largest, sample.error);
+  }
+
+  // A step that never crosses ON must leave boost low; the boost checks need a
+  // boost and are left out
+  if (options.boost_only && largest <= on) {
+    int ones = 0;
+    for (const auto& read : run.reads) ones += read.boost ? 1 : 0;
+    std::vector<std::string> misses;
+    if (!watch.changes().empty()) misses.push_back("the samples set boost");
+    if (ones > 0) misses.push_back(format("%d STATUS reads showed BOOST set", ones));
+    report.check("boost stays low", misses.empty(),
+                 format("largest error after the step %d (%.1f mV), not above ON %d, and %zu STATUS reads with BOOST "
+                        "clear; hysteresis, starts and shed checks left out, since no boost was due",
+                        largest, largest * kAdcLsbV * 1e3, on, run.reads.size() - ones),
+                 misses);
+  } else {
+    status_check(session, watch, run.reads, at);
+    uint64_t entry = 0;
+    uint64_t exit = 0;
+    hysteresis_check(session, watch, run.reads, on, off, at, entry, exit);
+    uint32_t pulse_config = 0;
+    session.read("PULSE_CFG", pulse_config);
+    const uint32_t min_off = session.field_of("PULSE_CFG", "MIN_OFF", pulse_config);
+    starts_check(session, watch, entry, exit, min_off, at / kClockPeriodPs);
+    once_check(session, watch, min_off, at / kClockPeriodPs);
+    if (shedding) add_check(session, run.stages_before, entry);
+  }
+  if (options.boost_only) {
+    report.out() << format("undershoot with boost %.2f mV (reference %.4f V), no run without boost\n", undershoot * 1e3, vref);
+  } else {
+    const bool smaller = options.boost_cut ? undershoot < plain_undershoot : undershoot <= plain_undershoot;
+    report.check("undershoot with boost", smaller,
+                 format("%.2f mV with boost, %.2f mV without (reference %.4f V)", undershoot * 1e3, plain_undershoot * 1e3,
+                        vref),
+                 smaller ? std::vector<std::string>{}
+                         : std::vector<std::string>{format("%.2f mV with boost is %s %.2f mV without", undershoot * 1e3,
+                                                           options.boost_cut ? "not below" : "worse than",
+                                                           plain_undershoot * 1e3)});
+  }
+  if (options.settle_given) settle_check(session, at, end, to_ps(options.settle_s));
   session.common_checks(session.bench().rail().pgood_rise_ps());
   return report.finish();
 }

@@ -39,7 +39,7 @@ const Row kRows[] = {
     {"PID_KI", 0x044, 1, Access::kRw, "KI:15:0"},
     {"PID_KD", 0x048, 1, Access::kRw, "KD:15:0"},
     {"PID_INT_LIMIT", 0x04C, 1, Access::kRw, "LIMIT:15:0"},
-    {"BOOST_CFG", 0x050, 1, Access::kRw, "ON:8:0 OFF:24:16 EN:31:31"},
+    {"BOOST_CFG", 0x050, 1, Access::kRw, "ON:8:0 SETTLE:15:9 OFF:24:16 EN:31:31"},
     {"RAMP1_CFG", 0x054, 1, Access::kRw, "GAIN:15:0 LEAK:19:16"},
     {"RAMP2_CFG", 0x058, 1, Access::kRw, "START:15:0s SLOPE:31:16"},
     {"RAMP2_FLOOR", 0x05C, 1, Access::kRw, "FLOOR:15:0s"},

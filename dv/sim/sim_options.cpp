@@ -215,7 +215,8 @@ std::string usage_text() {
       "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C --temp-start T\n"
       "  --ins-min PS --ins-max PS --load-knee F\n"
       "limits:\n"
-      "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n";
+      "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n"
+      "  --settle T --boost-only --boost-cut (boost)\n";
 }
 
 SimOptions parse_options(int argc, char** argv) {
@@ -341,6 +342,13 @@ SimOptions parse_options(int argc, char** argv) {
       options.check_latency = true;
     } else if (flag == "--latency-limit") {
       options.latency_limit = static_cast<int>(parse_unsigned(need_value(flag), flag));
+    } else if (flag == "--settle") {
+      options.settle_s = parse_time(need_value(flag));
+      options.settle_given = true;
+    } else if (flag == "--boost-only") {
+      options.boost_only = true;
+    } else if (flag == "--boost-cut") {
+      options.boost_cut = true;
     } else if (flag == "--share-limit") {
       options.share_limit_pct = parse_number(need_value(flag), flag);
     } else if (flag == "--help") {

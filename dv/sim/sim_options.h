@@ -130,6 +130,14 @@ struct SimOptions {
   // The share limit is a bench figure because the requirements give none
   double share_limit_pct = 10.0;
   double recovery_band = 0.01;
+
+  // Boost runs: the time after the step by which the rail must stay within
+  // the recovery band, whether the run without boost is left out, and whether
+  // boost must make the undershoot smaller
+  double settle_s = 0.0;
+  bool settle_given = false;
+  bool boost_only = false;
+  bool boost_cut = false;
 };
 
 // Parses argv; throws std::runtime_error with a readable message

@@ -151,6 +151,7 @@ package mrt_pkg;
     logic               boost_en;
     logic [ErrW-2:0]    boost_on;
     logic [ErrW-2:0]    boost_off;
+    logic [6:0]         boost_settle;
     logic [15:0]        ramp1_gain;
     logic [3:0]         ramp1_leak;
     logic signed [15:0] ramp2_start;

@@ -26,6 +26,7 @@ module mrt_vloop
   localparam int unsigned CompareW = ErrW + 1;
   localparam int unsigned LimitCountW = $bits(limit_cfg_i.ov_count);
   localparam logic [LimitCountW-1:0] LimitCountMax = '1;
+  localparam int unsigned SettleW = 12;
 
   logic                          rail_active;
   logic                          rail_running;
@@ -40,6 +41,14 @@ module mrt_vloop
   logic                          boost_en;
   logic                          boost_d;
   logic                          vloop_seq_boost_q1;
+  logic signed [   CompareW-1:0] settle_low;
+  logic signed [   CompareW-1:0] settle_high;
+  logic                          settle_in_band;
+  logic        [    SettleW-1:0] settle_need;
+  logic        [    SettleW-1:0] settle_count_d;
+  logic        [    SettleW-1:0] settle_count_q1;
+  logic                          boost_armed_d;
+  logic                          boost_armed_q1;
   logic signed [   CompareW-1:0] err_wide;
   logic signed [   CompareW-1:0] ov_level;
   logic signed [   CompareW-1:0] uv_level;
@@ -106,7 +115,7 @@ module mrt_vloop
   // Evaluate boost with hysteresis
   assign err_wide      = CompareW'(adc_err_sample_q0);
   assign boost_allowed = loop_cfg_i.boost_en && (fault_ctrl_i.rail_state == RAIL_REGULATE);
-  assign boost_set     = err_wide > $signed({2'b00, loop_cfg_i.boost_on});
+  assign boost_set     = boost_armed_q1 && (err_wide > $signed({2'b00, loop_cfg_i.boost_on}));
   assign boost_clear   = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
   assign boost_en      = adc_err_valid_q0 || !boost_allowed;
   assign boost_d       = boost_allowed && (boost_set || (vloop_seq_boost_q1 && !boost_clear));
@@ -116,6 +125,39 @@ module mrt_vloop
       vloop_seq_boost_q1 <= 1'b0;
     end else if (boost_en) begin
       vloop_seq_boost_q1 <= boost_d;
+    end
+  end
+
+  // Disarm boost on an overshoot and arm it again once the error has settled
+  // A boost that could set again on the dip after an overshoot would start
+  // every phase together on each dip and can sustain a limit cycle.
+  assign settle_high    = $signed({2'b00, loop_cfg_i.boost_off});
+  assign settle_low     = -settle_high;
+  assign settle_in_band = (err_wide >= settle_low) && (err_wide <= settle_high);
+  assign settle_need    = {8'(loop_cfg_i.boost_settle) + 8'd4, 4'hF};
+
+  always_comb begin
+    settle_count_d = settle_count_q1;
+    boost_armed_d  = boost_armed_q1;
+    if (vloop_seq_boost_q1 || !settle_in_band) begin
+      settle_count_d = '0;
+    end else if (settle_count_q1 != '1) begin
+      settle_count_d = settle_count_q1 + 1'b1;
+    end
+    if (err_wide < -$signed({2'b00, loop_cfg_i.boost_on})) begin
+      boost_armed_d = 1'b0;
+    end else if (!vloop_seq_boost_q1 && settle_in_band && (settle_count_q1 >= settle_need)) begin
+      boost_armed_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_count_q1 <= '0;
+      boost_armed_q1  <= 1'b1;
+    end else if (adc_err_valid_q0) begin
+      settle_count_q1 <= settle_count_d;
+      boost_armed_q1  <= boost_armed_d;
     end
   end
 

@@ -149,6 +149,61 @@ void boost_rules() {
   expect(!loop.boost(), "boost clears at the first edge outside REGULATE");
 }
 
+// A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
+// within OFF with boost low arm it again
+void boost_arming() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  config.boost_on = 20;
+  config.boost_off = 10;
+  config.boost_settle = 1;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = true;
+  cycle.sample_valid = true;
+  auto sample = [&](int error) {
+    cycle.sample = error;
+    loop.step(config, cycle);
+  };
+
+  // Set, clear below OFF and set again with no overshoot between
+  sample(30);
+  expect(loop.boost() && loop.boost_armed(), "e = 30 above ON 20 sets boost");
+  sample(5);
+  expect(!loop.boost() && loop.boost_armed(), "e = 5 below OFF 10 clears boost and leaves it armed");
+  sample(25);
+  expect(loop.boost(), "e = 25 sets boost again, since no sample fell below -ON");
+  sample(-20);
+  expect(!loop.boost() && loop.boost_armed(), "e = -20 clears boost and leaves it armed");
+
+  // An overshoot past -ON disarms it, and a dip then leaves it low
+  sample(-21);
+  expect(!loop.boost() && !loop.boost_armed(), "e = -21 below -ON disarms boost");
+  sample(40);
+  expect(!loop.boost(), "e = 40 above ON does not set a disarmed boost");
+
+  // A run broken outside the band
+  for (int index = 0; index < 79; ++index) sample(index % 2 ? 10 : -10);
+  expect(!loop.boost_armed(), "79 samples at +-OFF leave boost disarmed with SETTLE 1 (80 needed)");
+  sample(11);
+  for (int index = 0; index < 79; ++index) sample(0);
+  expect(!loop.boost_armed(), "e = 11 outside the band restarts the run");
+
+  // The 80th sample of the run arms it, and the next dip sets boost again
+  sample(-3);
+  expect(loop.boost_armed(), "the 80th sample in a row within OFF arms boost");
+  sample(21);
+  expect(loop.boost(), "e = 21 above ON sets the armed boost");
+
+  // The run starts only once boost is low
+  config.boost_settle = 0;
+  sample(-25);
+  for (int index = 0; index < 63; ++index) sample(0);
+  expect(!loop.boost() && !loop.boost_armed(), "63 samples after the clearing sample leave boost disarmed");
+  sample(0);
+  expect(loop.boost_armed(), "the 64th sample with boost low arms it with SETTLE 0");
+}
+
 // One start per phase per boost episode, then starts on request only
 void boost_picks() {
   mrt::PhasePicker picker;
@@ -327,6 +382,7 @@ int main() {
   std::printf("model self-test: trigger hold-off and boost\n");
   trigger_hold_off();
   boost_rules();
+  boost_arming();
   std::printf("model self-test: boost picks\n");
   boost_picks();
   release_sample();
