@@ -1,5 +1,6 @@
 // Register script replay
 
+#include <cmath>
 #include <cstdlib>
 #include <fstream>
 #include <iostream>
@@ -48,7 +49,9 @@ bool resolve(const std::string& token, RegisterInfo& reg) {
   return true;
 }
 
-bool needs_register(const std::string& verb) { return verb != "wait" && verb != "drain" && verb != "reset"; }
+bool needs_register(const std::string& verb) {
+  return verb != "wait" && verb != "drain" && verb != "reset" && verb != "straddle";
+}
 
 std::vector<ScriptLine> load_script(const std::string& path, std::vector<std::string>& errors) {
   std::vector<ScriptLine> lines;
@@ -57,7 +60,7 @@ std::vector<ScriptLine> load_script(const std::string& path, std::vector<std::st
     errors.push_back("cannot open script " + path);
     return lines;
   }
-  static const char* const kVerbs[] = {"wr", "wrerr", "rd", "rderr", "poll", "expect", "wait", "drain", "reset"};
+  static const char* const kVerbs[] = {"wr", "wrerr", "rd", "rderr", "poll", "expect", "wait", "drain", "reset", "straddle"};
   std::string text;
   int number = 0;
   while (std::getline(file, text)) {
@@ -113,6 +116,8 @@ class ScriptRunner {
       poll(line);
     } else if (line.verb == "expect") {
       expect(line);
+    } else if (line.verb == "straddle") {
+      straddle(line);
     }
     out.flush();
   }
@@ -150,6 +155,51 @@ class ScriptRunner {
     session_.run_until(session_.bench().now_ps() + span, kDrainPollPs);
     drained_ = true;
     ++actions_;
+  }
+
+  // Find, for one of the steps given, two drained entries in a row stamped in
+  // the last microsecond before the step and at or after it
+  void straddle(const ScriptLine& line) {
+    if (line.words.empty()) return miss(line, "straddle takes one or more times");
+    std::vector<int64_t> steps;
+    for (const auto& word : line.words) {
+      const double step_s = parse_time(word);
+      const int64_t step_us = std::llround(step_s * 1e6);
+      if (step_us < 1 || std::fabs(step_s * 1e6 - static_cast<double>(step_us)) > 1e-6) {
+        return miss(line, "straddle takes whole numbers of microseconds");
+      }
+      steps.push_back(step_us);
+    }
+    ++actions_;
+    const std::vector<LogEntry>& log = session_.log();
+    int found = 0;
+    std::string stamps;
+    for (const int64_t step_us : steps) {
+      bool across = false;
+      for (size_t index = 0; index + 1 < log.size() && !across; ++index) {
+        if (static_cast<int64_t>(log[index].time_us) != step_us - 1) continue;
+        if (static_cast<int64_t>(log[index + 1].time_us) < step_us) continue;
+        across = true;
+        session_.report().out() << format("    step at %lld us: entries %zu and %zu read out stamped %u and %u us\n",
+                                          static_cast<long long>(step_us), index, index + 1, log[index].time_us,
+                                          log[index + 1].time_us);
+      }
+      if (!across) {
+        std::string near;
+        for (const auto& entry : log) {
+          const int64_t stamp = entry.time_us;
+          if (stamp >= step_us - 4 && stamp < step_us + 4) near += format(" %lld", static_cast<long long>(stamp));
+        }
+        session_.report().out() << format("    step at %lld us: no entry stamped %lld us followed by one at or after "
+                                          "the step (stamps near it:%s)\n",
+                                          static_cast<long long>(step_us), static_cast<long long>(step_us - 1),
+                                          near.empty() ? " none" : near.c_str());
+      }
+      found += across ? 1 : 0;
+    }
+    if (found == 0) {
+      miss(line, format("no step straddled by two entries in a row of the %zu read out", log.size()));
+    }
   }
 
   // Core reset in mid-run; the next access falls in the first cycle after release
