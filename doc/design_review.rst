@@ -17,7 +17,8 @@ found from a known issue of that fix, and changes which rail states drop a
 held retry. R22 was found by the boost load-step tests, and its fix changes
 the boost pick. A later review of R20 to R22, given only the requirements,
 the plan and the specification, found R23 to R30 in the retry and replica
-tracking rules and no fault in R22. The table below gives each failing case,
+tracking rules and no fault in R22. A review of release 1.0 found R36 to R40
+in boost and in the cause-log test. The table below gives each failing case,
 its severity, the fix and the test or run that covers it. A case whose test
 is not written yet says so.
 
@@ -272,7 +273,7 @@ is not written yet says so.
        rotation order.
      - ``top_boost_step``, ``top_boost_step_held``, ``top_boost_step_shed``,
        ``top_boost_step_shed_on40``, ``recov_shed_boost_step_in_pulse`` (its
-       rail check is a known issue, 39.3 mV below and 41.7 mV above the
+       rail check is a known issue, 39.3 mV below and 36.5 mV above the
        reference), the boost assertions in the sequencer checker, and the
        pick and one boost start proofs of the sequencer in ``make formal``
    * - R23
@@ -360,5 +361,64 @@ is not written yet says so.
        enable moves, which breaks the 4,160 to 8,320-cycle bound, or the trim
        is written during the pulse.
      - low
+     - None here.
+     - None, listed in the known issues
+   * - R36
+     - At 300 kHz with BOOST_CFG.ON at 15 mV and OFF at 7.5 mV, a 20 A to
+       140 A step leaves the rail cycling every 3.2 us from 19.4 mV below to
+       22.9 mV above the reference for the rest of the run. Each boost
+       starts every phase together, the rail overshoots, and the next dip
+       sets boost again. With ON at 10 mV the same step gives 31 boosts in
+       100 us.
+     - high
+     - A sample below -ON disarms boost, and boost is armed again only by a
+       run of (SETTLE + 4) x 16 samples within OFF taken with boost low. A
+       rising load still gets a boost on each new dip, and the recovery
+       from an overshoot is left to the loop. SETTLE is a new field of
+       BOOST_CFG, and the run has a floor of 64 samples.
+     - ``top_boost_settle_on10`` to ``top_boost_settle_on50`` (within 1 %
+       from 14.5 us after the step at the latest, to the end of the run),
+       the boost assertions of the loop checker, and the ``boost_rearmed``
+       and ``boost_held_unarmed`` cover points
+   * - R37
+     - No test showed boost making an undershoot smaller. The bench's
+       1 A/ns step of 120 A drops 36 mV across the 0.3 mOhm ESR within
+       120 ns, before the first error sample that could set boost reaches
+       the sequencer.
+     - medium
+     - None in the entry, which stays on the level of the error. Load ramps
+       of 120 A over 1 us and over 5 us, which the loop can act on, are
+       compared with and without boost.
+     - ``top_boost_ramp_1us`` (19.01 mV with boost, 38.67 mV without) and
+       ``top_boost_ramp_5us`` (13.12 mV against 30.43 mV)
+   * - R38
+     - ``recov_shed_boost_in_pulse`` and ``recov_shed_boost_step_in_pulse``
+       fail the recovery window of 20 mV, and the second also showed the
+       cycle of R36.
+     - medium
+     - None beyond R36, whose fix ends the cycle. The windows remain out of
+       reach for reasons of the stimulus and the output bank, given in the
+       known issues: the step alone puts 36 mV across the ESR, and a boost
+       forced at a constant 60 A load adds the charge of eight pulses with
+       no load step to take it.
+     - The two tests, listed as known issues with their figures
+   * - R39
+     - ``top_log_wrap`` places its causes next to the 256 us steps of the
+       timestamp by fixed waits. A change of the latency from a CAL_CTRL
+       write to the cause leaves it passing without reaching a step.
+     - low
+     - After each drain the test requires two entries in a row, read out
+       of the log, stamped in the last microsecond before the step and at
+       the step or later.
+     - ``top_log_wrap``
+   * - R40
+     - At 300 kHz with three phases shed and a 20 A to 140 A step 17 us
+       after power good, boost with ON from 10 mV to 40 mV ends in a phase
+       overcurrent hiccup. A phase that had its boost start is started
+       again by requests as soon as its off-time allows, and with the
+       current share not yet settled one phase reaches 44.6 A against the
+       40 A limit. Release 1.0 does the same. The same step 137 us after
+       power good passes (``top_boost_step_shed``).
+     - medium
      - None here.
      - None, listed in the known issues

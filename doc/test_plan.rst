@@ -173,6 +173,18 @@ because the feature or the test is not built yet.
      - ``top_boost_step``, ``top_boost_step_held``, ``top_boost_step_shed``,
        ``top_boost_step_shed_on40``
      - written
+   * - No limit cycle from boost: a 20 A to 140 A step at 300 kHz with ON
+       from 10 mV to 50 mV and OFF at half of ON, the rail within 1 % from
+       20 us after the step to the end of a 300 us run, and boost low when
+       the step does not reach ON
+     - ``top_boost_settle_on10``, ``top_boost_settle_on15``,
+       ``top_boost_settle_on20``, ``top_boost_settle_on30``,
+       ``top_boost_settle_on40``, ``top_boost_settle_on50``
+     - written
+   * - Boost on a load ramp of 120 A over 1 us and over 5 us, with an
+       undershoot smaller than with BOOST_CFG.EN at 0
+     - ``top_boost_ramp_1us``, ``top_boost_ramp_5us``
+     - written
    * - A shed inside one pulse with boost from a real load step in the same
        pulse
      - ``recov_shed_boost_step_in_pulse``
@@ -341,6 +353,10 @@ points, and none is waived.
      - ``boost_entry``, ``boost_exit``
      - ``top_boost_step``, ``top_boost_step_shed``,
        ``recov_shed_boost_step_in_pulse``
+   * - Boost armed again after an overshoot, and a sample above ON while
+       boost is disarmed
+     - ``boost_rearmed``, ``boost_held_unarmed``
+     - ``top_boost_settle_on10``, ``top_boost_ramp_5us``
    * - A phase that already had its boost start pickable again under the same
        boost, and held back by its boost flag
      - ``boost_flag_blocks_pick``

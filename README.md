@@ -41,7 +41,9 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
   two-term synthetic ramp and a hold-off trigger, sample to PWM in 6 cycles.
 - Round-robin sequencer with a pending trigger that only a start clears,
   minimum off-time, boost overlap with one boost start per phase in each
-  boost interval, and phase add and shed with hysteresis.
+  boost interval, and phase add and shed with hysteresis. Boost is disarmed
+  by an overshoot until the error has settled, so it cannot hold the rail in
+  a limit cycle.
   One take-out state per phase serves shedding and PHASE_EN alike, so
   PHASE_EN can change while the rail runs and no pulse is ever cut.
 - On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, rounded to
@@ -139,7 +141,10 @@ with it. The targets are the requirements' figures.
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| Load step 20 A to 140 A with boost (ON 20 mV at 600 kHz, 30 mV and 20 mV at 300 kHz with shedding) | 39.27 mV undershoot with boost and without at 600 kHz, with boost held for 0.40 us, or 8.0 us with OFF at 5 mV; 40.61 mV with and without at 300 kHz, held for 0.28 us and 0.32 us, and 27.1 mV overshoot | | `make test` (`top_boost_step`, `top_boost_step_held`, `top_boost_step_shed`, `top_boost_step_shed_on40`) |
+| Load step 20 A to 140 A with boost at 600 kHz (ON 20 mV, step 17 us after power good) | 41.84 mV undershoot with boost, 41.85 mV without, boost held for 7.28 us, or 8.64 us with OFF at 5 mV | | `make test` (`top_boost_step`, `top_boost_step_held`) |
+| Load step 20 A to 140 A with boost at 300 kHz with shedding (ON 30 mV and 20 mV) | 40.61 mV undershoot with boost and without, boost held for 0.28 us and 0.32 us, 27.1 mV overshoot | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
+| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 15, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 14.5, 13.4, 11.4, 11.4, 11.4 and 13.1 us after the step to the end of the 300 us run (limit 20 us); 42.2 to 42.5 mV undershoot; 52.7, 40.9, 36.1, 36.1 and 36.0 mV overshoot, and 10.2 mV at 50 mV, which the step does not reach | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
+| Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.5 % of lines, 96.5 % of branches over 185 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
 | Test plan cover points | 112 of 112 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
@@ -156,33 +161,54 @@ with it. The targets are the requirements' figures.
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
 The loop registers are at their reset values in every figure above, except
-BOOST_CFG in the boost row.
+BOOST_CFG in the boost rows, and the boost runs that step 17 us after power
+good start with REF_CFG.SS_STEP at 20.
 
 ## Known issues
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
 - `recov_shed_boost_in_pulse` fails its rail window by 59.7 mV above the
-  reference. The test forces boost by setting BOOST_CFG.ON to 0 at 300 kHz
-  for about 20 cycles, which starts every pickable phase at once. The boost
-  is shorter than one pulse, so starting each phase once per boost changes
-  nothing here. Its take-out checks pass, and the same stimulus without the
-  boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV.
+  reference. The test forces boost by setting BOOST_CFG.ON to 0 for about 20
+  cycles at a constant 60 A load at 300 kHz, which starts every pickable
+  phase at once. Eight pulses of 222 ns add about 16.6 A to each inductor,
+  and the currents fall back at only 5.3 A/us per phase, which leaves about
+  0.22 mC beyond what the load draws, or 74 mV on the 3 mF bank. No
+  controller can take that charge back out, so the window cannot be held
+  for this stimulus. Its take-out checks pass, and the same stimulus without
+  the boost (`recov_shed_in_pulse`) keeps the rail within 8.3 mV.
 - `recov_shed_boost_step_in_pulse` places a real 120 A load step at the start
   of phase 7's pulse at 300 kHz, so that boost starts inside the pulse in
-  which the shed lands. The shed is cancelled as it must be, but the rail
-  falls 39.3 mV and then rises 41.7 mV above the reference. The step alone
-  gives 36 mV across the ESR, and with boost disabled the rail still falls
-  39.3 mV, so the window cannot be held for this step. With ON at 15 mV and
-  OFF at 7.5 mV the rail then settles into a cycle of about 3.2 us, from
-  19.4 mV below to 22.9 mV above the reference, in which every dip sets boost
-  again and boost starts every phase at once. It lasts to the end of the run,
-  300 us after the step.
-- The default BOOST_CFG.ON of 50 mV is not crossed by the 20 A to 140 A
-  steps, which fall 39.3 mV at 600 kHz and 40.6 mV at 300 kHz. The boost
-  tests lower ON for that reason, and boost never made the undershoot
-  smaller, because the lowest point comes before the first error sample
-  that sets it reaches the sequencer.
+  which the shed lands. The shed is cancelled as it must be. The step puts
+  36 mV across the 0.3 mOhm ESR within 120 ns, before any error sample can
+  act, and the rail falls 39.3 mV, so no controller can hold the 20 mV
+  window for this step. The rail then rises 36.5 mV above the reference
+  (12.9 mV when the same command is run with BOOST_CFG.EN at 0). The cycle
+  of dips and overshoots that release 1.0 showed here is gone: the rail trace
+  of the same command (`--rail-csv`) stays within 8 mV from 13.6 us after
+  the step, which the test itself does not score.
+- On a 1 A/ns step boost cannot make the undershoot smaller, because the
+  lowest point is set by the ESR before the first error sample that sets
+  boost reaches the sequencer. At 300 kHz it makes the overshoot larger:
+  36.0 to 52.7 mV with ON from 10 mV to 40 mV, against 10.2 mV when the step
+  does not reach ON (`top_boost_settle_on*`). The default BOOST_CFG.ON of
+  50 mV is not crossed by the 20 A to 140 A steps.
+- At 300 kHz with three phases shed, a 20 A to 140 A step 17 us after power
+  good ends in a phase overcurrent hiccup when boost sets (ON from 10 mV to
+  40 mV tried). A phase that had its boost start is started again by
+  requests as soon as its off-time allows, and with the current share not
+  yet settled one phase reaches 44.6 A against the 40 A limit. Release 1.0
+  does the same. No test covers it, and the boost tests with shedding step
+  137 us after power good.
+- The coverage, cover-point and CI-time figures above were measured before
+  boost arming, the eight boost tests from `top_boost_settle_on10` to
+  `top_boost_ramp_5us` and the cover points `boost_rearmed` and
+  `boost_held_unarmed` were added, and have not been measured again.
+- The rule that boost cannot sustain a limit cycle was shown for the 20 A to
+  140 A step at 300 kHz with ON from 10 mV to 50 mV, OFF at half of ON and
+  SETTLE at 0, and for the ramps at 600 kHz. Other switching frequencies,
+  other SETTLE values and OFF values other than half of ON have not been
+  run. Whether boost is armed is not shown in any register.
 - A held background retry is dropped when the rail enters OFF or LATCHED,
   and a retry held in OFF is dropped when the rail leaves OFF. The phase then
   stays coarse-only until its line next passes, which the startup
@@ -240,9 +266,11 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   of them are proved on the top level with the instances outside their scope
   cut at their ports (see Scopes in Mutant equivalence).
 - `top_log_wrap` places its causes next to the 256 us steps of the
-  timestamp with waits that assume the present latency from a CAL_CTRL write
-  to the cause. A change of that latency by more than about four cycles
-  leaves it passing without reaching the step.
+  timestamp with waits, and fails unless at least one of its three starts
+  has its first failures stamped in the last microsecond before its step
+  and followed by an entry after it. The stamps do not show whether that
+  entry was written to the log after the step, which the placement aims at
+  but the test cannot see.
 - The reference model does not predict protection responses, the cause
   log's timing or the end of calibration, and it scores add and shed
   decisions within windows of 4,000 and 8,000 cycles rather than to the
