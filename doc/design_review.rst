@@ -418,7 +418,7 @@ is not written yet says so.
        again by requests as soon as its off-time allows, and with the
        current share not yet settled one phase reaches 44.6 A against the
        40 A limit. Release 1.0 does the same. The same step 137 us after
-       power good passes (``top_boost_step_shed``).
+       power good, with two phases shed, passes (``top_boost_step_shed``).
      - medium
      - None here.
      - None, listed in the known issues

@@ -728,9 +728,11 @@ sample.
 Boost is armed after reset. A sample with e < -ON disarms it, and it is
 armed again by the sample that completes a run of (SETTLE + 4) x 16 samples
 in a row, each taken with boost low and with -OFF <= e <= OFF. A sample taken
-with boost high, or outside that band, starts the run afresh. Arming is
-evaluated at edge E0+1 like boost, in every rail state. With SETTLE at 0 and
-samples 16 cycles apart the run takes 64 samples, 2.56 us.
+with boost high, or outside that band, starts the run afresh. With OFF above
+ON a sample can lie below -ON and in the band, and it then disarms boost
+while it still counts in the run. Arming is evaluated at edge E0+1 like
+boost, in every rail state. With SETTLE at 0 and samples 16 cycles apart the
+run takes 64 samples, 2.56 us.
 
 While the load keeps rising, boost can set again on each new dip. Once the
 output has overshot by more than ON, the recovery is left to the loop until

@@ -177,9 +177,9 @@ because the feature or the test is not built yet.
        from 10 mV to 50 mV and OFF at half of ON, the rail within 1 % from
        20 us after the step to the end of a 300 us run, and boost low when
        the step does not reach ON
-     - ``top_boost_settle_on10``, ``top_boost_settle_on15``,
-       ``top_boost_settle_on20``, ``top_boost_settle_on30``,
-       ``top_boost_settle_on40``, ``top_boost_settle_on50``
+     - ``top_boost_settle_on10``, ``top_boost_settle_on20``,
+       ``top_boost_settle_on30``, ``top_boost_settle_on40``,
+       ``top_boost_settle_on50``
      - written
    * - Boost on a load ramp of 120 A over 1 us and over 5 us, with an
        undershoot smaller than with BOOST_CFG.EN at 0

@@ -1,16 +1,21 @@
 // Voltage loop cover points
 
-module mrt_vloop_cover (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic boost_i,
-    input logic boost_armed_i,
-    input logic sample_valid_i,
-    input logic above_on_i
+module mrt_vloop_cover
+  import mrt_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   boost_i,
+    input logic                   boost_armed_i,
+    input logic                   sample_valid_i,
+    input logic signed [ErrW:0]   err_i,
+    input logic        [ErrW-2:0] boost_on_i
 );
 
   logic boost_q;
   logic boost_armed_q;
+  logic above_on;
+  logic held_unarmed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -22,13 +27,14 @@ module mrt_vloop_cover (
     end
   end
 
+  assign above_on     = err_i > $signed({2'b00, boost_on_i});
+  assign held_unarmed = sample_valid_i && above_on && !boost_i && !boost_armed_i;
+
   boost_entry : cover property (@(posedge clk_i) disable iff (!rst_ni) boost_i && !boost_q);
   boost_exit : cover property (@(posedge clk_i) disable iff (!rst_ni) !boost_i && boost_q);
 
   // Arming
   boost_rearmed : cover property (@(posedge clk_i) disable iff (!rst_ni) boost_armed_i && !boost_armed_q);
-  boost_held_unarmed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  sample_valid_i && above_on_i && !boost_i && !boost_armed_i);
+  boost_held_unarmed : cover property (@(posedge clk_i) disable iff (!rst_ni) held_unarmed);
 
 endmodule

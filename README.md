@@ -141,9 +141,9 @@ with it. The targets are the requirements' figures.
 | Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| Load step 20 A to 140 A with boost at 600 kHz (ON 20 mV, step 17 us after power good) | 41.84 mV undershoot with boost, 41.85 mV without, boost held for 7.28 us, or 8.64 us with OFF at 5 mV | | `make test` (`top_boost_step`, `top_boost_step_held`) |
-| Load step 20 A to 140 A with boost at 300 kHz with shedding (ON 30 mV and 20 mV) | 40.61 mV undershoot with boost and without, boost held for 0.28 us and 0.32 us, 27.1 mV overshoot | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
-| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 15, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 14.5, 13.4, 11.4, 11.4, 11.4 and 13.1 us after the step to the end of the 300 us run (limit 20 us); 42.2 to 42.5 mV undershoot; 52.7, 40.9, 36.1, 36.1 and 36.0 mV overshoot, and 10.2 mV at 50 mV, which the step does not reach | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
+| Load step 20 A to 140 A with boost at 600 kHz (ON 20 mV, step 17 us after power good) | 41.84 mV undershoot, boost held for 7.28 us, or 8.64 us with OFF at 5 mV | | `make test` (`top_boost_step`, `top_boost_step_held`) |
+| Load step 20 A to 140 A with boost at 300 kHz with two phases shed (ON 30 mV and 20 mV, step 137 us after power good) | 39.94 mV undershoot, boost held for 0.24 us and 0.32 us, 30.8 and 30.9 mV overshoot | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
+| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 14.5, 11.4, 11.4, 11.4 and 13.1 us after the step to the end of the 300 us run (limit 20 us); 42.2 to 42.5 mV undershoot, the same as at 50 mV, which the step does not reach; 52.7, 36.1, 36.1 and 36.0 mV overshoot, against 10.2 mV at 50 mV | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
 | Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL | 96.5 % of lines, 96.5 % of branches over 185 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
@@ -162,7 +162,7 @@ The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
 The loop registers are at their reset values in every figure above, except
 BOOST_CFG in the boost rows, and the boost runs that step 17 us after power
-good start with REF_CFG.SS_STEP at 20.
+good, or 137 us after it with shedding, start with REF_CFG.SS_STEP at 20.
 
 ## Known issues
 
@@ -195,13 +195,13 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   50 mV is not crossed by the 20 A to 140 A steps.
 - At 300 kHz with three phases shed, a 20 A to 140 A step 17 us after power
   good ends in a phase overcurrent hiccup when boost sets (ON from 10 mV to
-  40 mV tried). A phase that had its boost start is started again by
+  40 mV tried, and ON 20 mV on release 1.0). A phase that had its boost start is started again by
   requests as soon as its off-time allows, and with the current share not
   yet settled one phase reaches 44.6 A against the 40 A limit. Release 1.0
   does the same. No test covers it, and the boost tests with shedding step
-  137 us after power good.
+  137 us after power good, by which time two phases are shed.
 - The coverage, cover-point and CI-time figures above were measured before
-  boost arming, the eight boost tests from `top_boost_settle_on10` to
+  boost arming, the seven boost tests from `top_boost_settle_on10` to
   `top_boost_ramp_5us` and the cover points `boost_rearmed` and
   `boost_held_unarmed` were added, and have not been measured again.
 - The rule that boost cannot sustain a limit cycle was shown for the 20 A to
