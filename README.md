@@ -38,12 +38,12 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
 ## Features
 
 - Voltage loop with a carry-save PID (integrator clamp and freeze), a
-  two-term synthetic ramp and a hold-off trigger, sample to PWM in 6 cycles.
+  two-term synthetic ramp and a hold-off trigger, sample to PWM in 6 cycles,
+  and boost with hysteresis, which an overshoot disarms until the error has
+  settled.
 - Round-robin sequencer with a pending trigger that only a start clears,
   minimum off-time, boost overlap with one boost start per phase in each
-  boost interval, and phase add and shed with hysteresis. Boost is disarmed
-  by an overshoot until the error has settled, so it cannot hold the rail in
-  a limit cycle.
+  boost interval, and phase add and shed with hysteresis.
   One take-out state per phase serves shedding and PHASE_EN alike, so
   PHASE_EN can change while the rail runs and no pulse is ever cut.
 - On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, rounded to
