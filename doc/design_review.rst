@@ -372,10 +372,10 @@ is not written yet says so.
        100 us.
      - high
      - A sample below -ON disarms boost, and boost is armed again only by a
-       run of (SETTLE + 4) x 16 samples within OFF taken with boost low. A
-       rising load still gets a boost on each new dip, and the recovery
-       from an overshoot is left to the loop. SETTLE is a new field of
-       BOOST_CFG, and the run has a floor of 64 samples.
+       run of (SETTLE + 4) x 16 samples within the smaller of ON and OFF,
+       taken with boost low. A rising load still gets a boost on each new
+       dip, and the recovery from an overshoot is left to the loop. SETTLE
+       is a new field of BOOST_CFG, and the run has a floor of 64 samples.
      - ``top_boost_settle_on10`` to ``top_boost_settle_on50`` (within 1 %
        from 14.5 us after the step at the latest, to the end of the run),
        the boost assertions of the loop checker, and the ``boost_rearmed``

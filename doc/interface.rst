@@ -725,21 +725,22 @@ while BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets
 boost still adds its KI x e, because the freeze takes effect from the next
 sample.
 
-Boost is armed after reset. A sample with e < -ON disarms it, and it is
-armed again by the sample that completes a run of (SETTLE + 4) x 16 samples
-in a row, each taken with boost low and with -OFF <= e <= OFF. A sample taken
-with boost high, or outside that band, starts the run afresh. With OFF above
-ON a sample can lie below -ON and in the band, and it then disarms boost
-while it still counts in the run. Arming is evaluated at edge E0+1 like
-boost, in every rail state. With SETTLE at 0 and samples 16 cycles apart the
-run takes 64 samples, 2.56 us.
+Boost is armed after reset. A sample with e < -ON disarms it, and it is armed
+again by the sample that completes a run of (SETTLE + 4) x 16 samples in a
+row, each taken with boost low and with -B <= e <= B, where B is the smaller
+of ON and OFF. A sample taken with boost high, or outside that band, starts
+the run afresh. Arming is evaluated at edge E0+1 like boost, in every rail
+state. With SETTLE at 0 and samples 16 cycles apart the run takes 64 samples,
+2.56 us.
 
 While the load keeps rising, boost can set again on each new dip. Once the
 output has overshot by more than ON, the recovery is left to the loop until
-the error has settled. Without this rule a boost that sets on the dip after
-its own overshoot starts every phase together again, and the rail can be
-held in a cycle of dips and overshoots at a constant load. The run has a
-floor of 64 samples at every setting for the same reason.
+the error has settled within the band. Without this rule a boost that sets on
+the dip after its own overshoot starts every phase together again, and the
+rail can be held in a cycle of dips and overshoots at a constant load. The run
+has a floor of 64 samples, and the band never reaches past ON, at every
+setting for the same reason. With ON or OFF at 0 the band is e = 0 alone, so
+boost is in practice armed only once after reset.
 
 Overvoltage and undervoltage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -177,7 +177,8 @@ module mrt_vloop_chk
 
   // Count in-band samples in a row with boost low, arm boost on the last one
   // that SETTLE asks for and disarm it on a sample below -ON
-  assign settle_band = (err_wide <= boost_off_level) && (-err_wide <= boost_off_level);
+  assign settle_band = (err_wide <= boost_off_level) && (-err_wide <= boost_off_level) &&
+                       (err_wide <= boost_on_level) && (-err_wide <= boost_on_level);
   assign settle_need = 13'((loop_cfg_i.boost_settle + 8'd4) * 16);
   assign settle_run_d = (vloop_seq_i.boost || !settle_band) ? 13'd0 :
                         (settle_run_q == 13'd4096) ? settle_run_q : settle_run_q + 13'd1;

@@ -137,10 +137,11 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
   if (!config.boost_enable || !cycle.regulate) boost_next = false;
 
   // A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
-  // within OFF with boost low arm it
+  // within the smaller of ON and OFF with boost low arm it
   if (cycle.sample_valid) {
     const int error = cycle.sample;
-    const bool in_band = error >= -config.boost_off && error <= config.boost_off;
+    const int band = std::min(config.boost_on, config.boost_off);
+    const bool in_band = error >= -band && error <= band;
     settle_run_next = (boost_ || !in_band) ? 0 : std::min(settle_run_ + 1, 4096);
     if (error < -config.boost_on) {
       boost_armed_next = false;

@@ -52,7 +52,7 @@ struct StatusRead {
 // set when e > ON while armed and cleared when e < OFF at the edge after a
 // sample registers, and cleared at any edge outside REGULATE or with EN low.
 // A sample below -ON disarms it until (SETTLE + 4) x 16 samples in a row with
-// boost low have been within OFF of the reference.
+// boost low have been within the smaller of ON and OFF of the reference.
 class BoostWatch : public PortObserver {
  public:
   BoostWatch(int on, int off, int settle, bool enable) : on_(on), off_(off), settle_(settle), enable_(enable) {}
@@ -73,7 +73,8 @@ class BoostWatch : public PortObserver {
     }
     if (!enable_ || !sample.pgood) next = false;
     if (due_) {
-      const bool in_band = error_ >= -off_ && error_ <= off_;
+      const int band = std::min(on_, off_);
+      const bool in_band = error_ >= -band && error_ <= band;
       run_ = (boost_ || !in_band) ? 0 : std::min(run_ + 1, 4096);
       if (error_ < -on_) {
         armed_ = false;

@@ -41,6 +41,7 @@ module mrt_vloop
   logic                          boost_en;
   logic                          boost_d;
   logic                          vloop_seq_boost_q1;
+  logic        [       ErrW-2:0] settle_band;
   logic signed [   CompareW-1:0] settle_low;
   logic signed [   CompareW-1:0] settle_high;
   logic                          settle_in_band;
@@ -131,10 +132,12 @@ module mrt_vloop
   // Disarm boost on an overshoot and arm it again once the error has settled
   // A boost that could set again on the dip after an overshoot would start
   // every phase together on each dip and can sustain a limit cycle.
-  assign settle_high    = $signed({2'b00, loop_cfg_i.boost_off});
-  assign settle_low     = -settle_high;
+  assign settle_band    = (loop_cfg_i.boost_off < loop_cfg_i.boost_on) ? loop_cfg_i.boost_off :
+                                                                        loop_cfg_i.boost_on;
+  assign settle_high = $signed({2'b00, settle_band});
+  assign settle_low = -settle_high;
   assign settle_in_band = (err_wide >= settle_low) && (err_wide <= settle_high);
-  assign settle_need    = {8'(loop_cfg_i.boost_settle) + 8'd4, 4'hF};
+  assign settle_need = {8'(loop_cfg_i.boost_settle) + 8'd4, 4'hF};
 
   always_comb begin
     settle_count_d = settle_count_q1;

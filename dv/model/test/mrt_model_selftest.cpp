@@ -150,7 +150,7 @@ void boost_rules() {
 }
 
 // A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
-// within OFF with boost low arm it again
+// within the smaller of ON and OFF with boost low arm it again
 void boost_arming() {
   mrt::LoopModel loop;
   mrt::LoopConfig config;
@@ -202,6 +202,16 @@ void boost_arming() {
   expect(!loop.boost() && !loop.boost_armed(), "63 samples after the clearing sample leave boost disarmed");
   sample(0);
   expect(loop.boost_armed(), "the 64th sample with boost low arms it with SETTLE 0");
+
+  // The band is the smaller of ON and OFF
+  config.boost_on = 10;
+  config.boost_off = 30;
+  sample(-11);
+  for (int index = 0; index < 63; ++index) sample(10);
+  sample(11);
+  expect(!loop.boost_armed(), "with OFF 30 above ON 10, e = 11 lies outside the band and restarts the run");
+  for (int index = 0; index < 64; ++index) sample(-10);
+  expect(loop.boost_armed(), "64 samples at -10 arm boost again");
 }
 
 // One start per phase per boost episode, then starts on request only
