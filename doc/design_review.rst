@@ -368,8 +368,9 @@ is not written yet says so.
        140 A step leaves the rail cycling every 3.2 us from 19.4 mV below to
        22.9 mV above the reference for the rest of the run. Each boost
        starts every phase together, the rail overshoots, and the next dip
-       sets boost again. With ON at 10 mV the same step gives 31 boosts in
-       100 us.
+       sets boost again. On release 1.0, ``top_boost_settle_on10`` (ON at
+       10 mV, no phase shed) sets boost 31 times in the 100 us after the
+       step and never settles.
      - high
      - A sample below -ON disarms boost, and boost is armed again only by a
        run of (SETTLE + 4) x 16 samples within the smaller of ON and OFF,
@@ -407,9 +408,9 @@ is not written yet says so.
        timestamp by fixed waits. A change of the latency from a CAL_CTRL
        write to the cause leaves it passing without reaching a step.
      - low
-     - After each drain the test requires two entries in a row, read out
-       of the log, stamped in the last microsecond before the step and at
-       the step or later.
+     - The test now requires, for at least one of its three steps, two
+       entries in a row read out of the log that are stamped in the last
+       microsecond before the step and at the step or later.
      - ``top_log_wrap``
    * - R40
      - At 300 kHz with three phases shed and a 20 A to 140 A step 17 us

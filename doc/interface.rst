@@ -723,7 +723,10 @@ Boost is evaluated at edge E0+1 of each sample. It sets when e > ON and boost
 is armed, clears when e < OFF and holds in between. It is cleared at any edge
 while BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets
 boost still adds its KI x e, because the freeze takes effect from the next
-sample.
+sample. The soft-start hold works the other way round: the sample that
+releases it is still frozen. While boost is high the integrator is frozen,
+every shed phase is added, and the sequencer starts each phase once without
+waiting for a trigger (see Phase sequencer, Boost starts).
 
 Boost is armed after reset. A sample with e < -ON disarms it, and it is armed
 again by the sample that completes a run of (SETTLE + 4) x 16 samples in a
