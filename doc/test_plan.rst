@@ -169,7 +169,7 @@ because the feature or the test is not built yet.
    * - Boost through a real load step: STATUS.BOOST against the boost of the
        error samples, its hysteresis, each phase started once per boost
        interval as soon as it is pickable and only on request after that,
-       every shed phase added, and an undershoot no worse than without boost
+       and every shed phase added
      - ``top_boost_step``, ``top_boost_step_held``, ``top_boost_step_shed``,
        ``top_boost_step_shed_on40``
      - written
