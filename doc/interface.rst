@@ -720,7 +720,8 @@ Boost
 ~~~~~
 
 Boost is evaluated at edge E0+1 of each sample. It sets when e > ON and boost
-is armed, clears when e < OFF and holds in between. It is cleared at any edge
+is armed, clears when e < OFF and holds in between. With OFF above ON a
+sample that is above ON and below OFF sets boost. It is cleared at any edge
 while BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets
 boost still adds its KI x e, because the freeze takes effect from the next
 sample. The soft-start hold works the other way round: the sample that

@@ -131,8 +131,9 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
     // Frozen by boost or by the soft-start hold of the sample's own cycle, so
     // the sample that releases the hold does not integrate
     integ_in1_next = (boost_ || !cycle.running) ? 0 : int64_t{config.ki} * error;
-    if (error > config.boost_on && boost_armed_) boost_next = true;
+    // A sample above ON sets boost even when OFF is above it
     if (error < config.boost_off) boost_next = false;
+    if (error > config.boost_on && boost_armed_) boost_next = true;
   }
   if (!config.boost_enable || !cycle.regulate) boost_next = false;
 

@@ -68,8 +68,8 @@ class BoostWatch : public PortObserver {
     bool next = boost_;
     const bool was_armed = armed_;
     if (due_) {
-      if (error_ > on_ && armed_) next = true;
       if (error_ < off_) next = false;
+      if (error_ > on_ && armed_) next = true;
     }
     if (!enable_ || !sample.pgood) next = false;
     if (due_) {

@@ -212,6 +212,8 @@ void boost_arming() {
   expect(!loop.boost_armed(), "with OFF 30 above ON 10, e = 11 lies outside the band and restarts the run");
   for (int index = 0; index < 64; ++index) sample(-10);
   expect(loop.boost_armed(), "64 samples at -10 arm boost again");
+  sample(20);
+  expect(loop.boost(), "e = 20 above ON 10 sets boost although it is below OFF 30");
 }
 
 // One start per phase per boost episode, then starts on request only
