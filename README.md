@@ -194,21 +194,23 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   does not reach ON (`top_boost_settle_on*`). The default BOOST_CFG.ON of
   50 mV is not crossed by the 20 A to 140 A steps.
 - At 300 kHz with three phases shed, a 20 A to 140 A step 17 us after power
-  good ends in a phase overcurrent hiccup when boost sets (ON from 10 mV to
-  40 mV tried, and ON 20 mV on release 1.0). A phase that had its boost start is started again by
-  requests as soon as its off-time allows, and with the current share not
-  yet settled one phase reaches 44.6 A against the 40 A limit. Release 1.0
-  does the same. No test covers it, and the boost tests with shedding step
-  137 us after power good, by which time two phases are shed.
+  good ends in a phase overcurrent hiccup when boost sets (ON from 10 mV to 40
+  mV tried, and ON 20 mV on release 1.0). A phase that had its boost start is
+  started again by requests as soon as its off-time allows, and with the
+  current share not yet settled one phase reaches 44.6 A against the 40 A
+  limit. No test covers it, and the boost tests with shedding step 137 us
+  after power good, by which time two phases are shed.
 - The coverage, cover-point and CI-time figures above were measured before
   boost arming, the seven boost tests from `top_boost_settle_on10` to
   `top_boost_ramp_5us` and the cover points `boost_rearmed` and
   `boost_held_unarmed` were added, and have not been measured again.
-- The rule that boost cannot sustain a limit cycle was shown for the 20 A to
+- The rule that boost cannot sustain a limit cycle is tested for the 20 A to
   140 A step at 300 kHz with ON from 10 mV to 50 mV, OFF at half of ON and
-  SETTLE at 0, and for the ramps at 600 kHz. Other switching frequencies,
-  other SETTLE values and OFF values other than half of ON have not been
-  run. Whether boost is armed is not shown in any register.
+  SETTLE at 0, and for the ramps at 600 kHz. Single runs of the boost command
+  outside the test list, at 600 kHz and 1.5 MHz with ON at 10 mV, and at
+  300 kHz with SETTLE at 127 or with OFF (30 mV) above ON (20 mV), also
+  settled within 1 % inside 20 us, but no test keeps them. Whether boost is
+  armed is not shown in any register.
 - A held background retry is dropped when the rail enters OFF or LATCHED,
   and a retry held in OFF is dropped when the rail leaves OFF. The phase then
   stays coarse-only until its line next passes, which the startup
