@@ -1,0 +1,33 @@
+// Murter-DPC RTL
+
+// Read with -F, so that paths count from this folder
+
+// Package
+dpc/pkg/mrt_dpc_pkg.sv
+
+// Wrappers
+common/mrt_rst_sync.sv
+
+// Registers
+dpc/regs/mrt_dpc_regs.sv
+
+// Sense
+dpc/sense/mrt_dpc_sense.sv
+
+// Droop detector
+dpc/droop/mrt_dpc_droop.sv
+
+// Power meter
+dpc/power/mrt_dpc_power.sv
+
+// Limiter
+dpc/limit/mrt_dpc_limit.sv
+
+// Throttle arbiter
+dpc/throttle/mrt_dpc_throttle.sv
+
+// Event log
+dpc/log/mrt_dpc_log.sv
+
+// Top
+dpc/top/mrt_dpc_top.sv
