@@ -12,9 +12,11 @@ common/mrt_rst_sync.sv
 dpc/regs/mrt_dpc_regs.sv
 
 // Sense
+dpc/sense/mrt_dpc_sense_domain.sv
 dpc/sense/mrt_dpc_sense.sv
 
 // Droop detector
+dpc/droop/mrt_dpc_droop_domain.sv
 dpc/droop/mrt_dpc_droop.sv
 
 // Power meter
@@ -24,6 +26,7 @@ dpc/power/mrt_dpc_power.sv
 dpc/limit/mrt_dpc_limit.sv
 
 // Throttle arbiter
+dpc/throttle/mrt_dpc_throttle_domain.sv
 dpc/throttle/mrt_dpc_throttle.sv
 
 // Event log
