@@ -18,9 +18,12 @@ dpc/sense/mrt_dpc_sense.sv
 dpc/droop/mrt_dpc_droop.sv
 
 // Power meter
+dpc/power/mrt_dpc_power_domain.sv
+dpc/power/mrt_dpc_power_avg.sv
 dpc/power/mrt_dpc_power.sv
 
 // Limiter
+dpc/limit/mrt_dpc_limit_pi.sv
 dpc/limit/mrt_dpc_limit.sv
 
 // Throttle arbiter
