@@ -102,7 +102,7 @@ A pass runs from cycle *T* to cycle *T + 2C + 5*. A control tick that falls
 in one of these cycles (a pulse in cycle *A* with *A+1* in that range) is
 skipped. It gives no ``lim_regs_apply_o`` and no pass, but the counter still
 restarts. With ``ctl_period_m1`` of 0 no tick is skipped while ``tick_div`` is
-at least *2N + 10*.
+at least *2N + 9*.
 
 Loops and engine
 ----------------

@@ -176,11 +176,13 @@ sample at the ports in cycle *s*. ``T`` is the domain's ``telem_timeout``:
 
    if valid3:                        silence = 0, stale = 0
    else:                             silence = min(silence + 1, 65535)
-         if T != 0 and silence + 1 == T and not stale:   stale = 1
+         if T != 0 and silence + 1 >= T:                 stale = 1
 
-The sum ``silence + 1`` is computed before the counter is written. A
-``telem_timeout`` of 0 turns the watchdog off, and a stale domain then stays
-stale until its next valid sample.
+The sum ``silence + 1`` is formed in 17 bits from the counter's value before
+the edge. A ``telem_timeout`` of 0 turns the watchdog off, and a stale domain
+then stays stale until its next valid sample. Because the compare is at or
+above, lowering ``telem_timeout`` below the current silence makes the domain
+stale at the next edge.
 
 Seen from the ports, a domain whose last valid sample was in cycle *s* goes
 stale in cycle *s+T+4* when cycles *s+1* to *s+T* carry no valid sample. A

@@ -156,7 +156,7 @@ module mrt_dpc_power_domain
   logic              stale_q;
 
   assign silence_next = (silence_q == {CycleW{1'b1}}) ? silence_q : silence_q + 1'b1;
-  assign expire = (cfg_i.telem_timeout != '0) && (silence_q + 1'b1 == cfg_i.telem_timeout);
+  assign expire = (cfg_i.telem_timeout != '0) && ({1'b0, silence_q} + 1'b1 >= {1'b0, cfg_i.telem_timeout});
 
   always_comb begin
     stale_d = stale_q;
