@@ -9,6 +9,11 @@ dpc/pkg/mrt_dpc_pkg.sv
 common/mrt_rst_sync.sv
 
 // Registers
+dpc/regs/mrt_dpc_regs_pkg.sv
+dpc/regs/mrt_dpc_regs_apb.sv
+dpc/regs/mrt_dpc_regs_commit.sv
+dpc/regs/mrt_dpc_regs_time.sv
+dpc/regs/mrt_dpc_regs_read.sv
 dpc/regs/mrt_dpc_regs.sv
 
 // Sense
