@@ -19,7 +19,7 @@ ACCESS_WORDS = {
     "WO": "write-only",
 }
 
-# Enumerations copied into the header, with their C prefix
+# Enumerations of the buck controller's header, with their C prefix
 ENUMS = (
     ("rail_state_e", "MRT_RAIL_STATE_"),
     ("response_e", "MRT_RESPONSE_"),
@@ -59,6 +59,7 @@ def read_table(path):
         access = row["access"].strip()
         reset = parse_int(row["reset"], where)
         signed = row["signed"].strip() == "s"
+        stride = parse_int(row.get("stride") or str(WORD_BYTES), where)
         if access not in ACCESS_KINDS:
             raise MapError(f"{where}: unknown access '{access}'")
         if not 0 <= lsb <= msb < REG_WIDTH:
@@ -69,13 +70,14 @@ def read_table(path):
         if not low <= reset <= high:
             raise MapError(f"{where}: reset {reset} does not fit {width} bits")
         if name not in registers:
-            if offset % WORD_BYTES or count < 1:
-                raise MapError(f"{where}: bad offset or count")
-            registers[name] = {"name": name, "offset": offset, "count": count, "fields": []}
+            if offset % WORD_BYTES or count < 1 or stride < WORD_BYTES or stride % WORD_BYTES:
+                raise MapError(f"{where}: bad offset, count or stride")
+            registers[name] = {"name": name, "offset": offset, "count": count, "stride": stride,
+                               "fields": []}
             order.append(name)
         register = registers[name]
-        if (register["offset"], register["count"]) != (offset, count):
-            raise MapError(f"{where}: offset or count differs from the first row of {name}")
+        if (register["offset"], register["count"], register["stride"]) != (offset, count, stride):
+            raise MapError(f"{where}: offset, count or stride differs from the first row of {name}")
         mask = ((1 << width) - 1) << lsb
         for other in register["fields"]:
             if other["mask"] & mask:
@@ -100,7 +102,7 @@ def check_layout(registers):
     words = {}
     for register in registers:
         for index in range(register["count"]):
-            address = register["offset"] + WORD_BYTES * index
+            address = register["offset"] + register["stride"] * index
             if address in words:
                 raise MapError(f"{register['name']} overlaps {words[address]} at {address:#05x}")
             words[address] = register["name"]
@@ -122,11 +124,11 @@ def read_addresses(path):
     return addresses, int(match.group(1).replace("_", ""), 16)
 
 
-def check_addresses(registers, addresses, id_value):
+def check_addresses(registers, addresses, id_value, array_suffix):
     """Every register must match its constant, and every constant must be used."""
     used = set()
     for register in registers:
-        key = camel(register["name"]) + ("0" if register["count"] > 1 else "")
+        key = camel(register["name"]) + (array_suffix if register["count"] > 1 else "")
         if key not in addresses:
             raise MapError(f"{register['name']}: no constant Addr{key} in the register package")
         if addresses[key] != register["offset"]:
@@ -139,6 +141,63 @@ def check_addresses(registers, addresses, id_value):
     id_reset = reset_value(next(r for r in registers if r["name"] == "ID"))
     if id_reset != id_value:
         raise MapError(f"ID reset {id_reset:#010x} differs from IdValue {id_value:#010x}")
+
+
+def read_resets(path):
+    text = path.read_text()
+    pattern = re.compile(r"localparam\s+logic\s*\[RegW-1:0\]\s*Reset(\w+)\s*=\s*32'h([0-9A-Fa-f_]+)\s*;")
+    resets = {name: int(value.replace("_", ""), 16) for name, value in pattern.findall(text)}
+    if not resets:
+        raise MapError(f"{path}: no reset constants found")
+    return resets
+
+
+def check_resets(registers, resets):
+    """Every writable register must have a reset constant equal to the table's."""
+    used = set()
+    for register in registers:
+        if not any(field["access"] == "RW" for field in register["fields"]):
+            continue
+        key = camel(register["name"])
+        if key not in resets:
+            raise MapError(f"{register['name']}: no constant Reset{key} in the register package")
+        if resets[key] != reset_value(register):
+            raise MapError(f"{register['name']}: table resets to {reset_value(register):#010x}, "
+                           f"package to {resets[key]:#010x}")
+        used.add(key)
+    unused = sorted(set(resets) - used)
+    if unused:
+        raise MapError("package reset constants missing from the table: " + ", ".join(unused))
+
+
+def read_field_masks(path):
+    """Writable bits per register from the case items of reg_fields()."""
+    text = path.read_text()
+    match = re.search(r"function\s+automatic\s+logic\s*\[RegW-1:0\]\s*reg_fields\b(.*?)endfunction", text, re.S)
+    if not match:
+        raise MapError(f"{path}: function reg_fields not found")
+    masks = {}
+    for names, value in re.findall(r"((?:REG_\w+\s*,\s*)*REG_\w+)\s*:\s*return\s+32'h([0-9A-Fa-f_]+)\s*;",
+                                   match.group(1)):
+        for name in re.findall(r"REG_(\w+)", names):
+            masks[name] = int(value.replace("_", ""), 16)
+    if not masks:
+        raise MapError(f"{path}: reg_fields has no case items")
+    return masks
+
+
+def check_field_masks(registers, masks):
+    """The writable bits of the RTL must be the table's RW, W1 and W1C fields."""
+    names = {register["name"] for register in registers}
+    unknown = sorted(set(masks) - names)
+    if unknown:
+        raise MapError("reg_fields names registers missing from the table: " + ", ".join(unknown))
+    for register in registers:
+        table = sum(field["mask"] for field in register["fields"] if field["access"] != "RO")
+        package = masks.get(register["name"], 0)
+        if table != package:
+            raise MapError(f"{register['name']}: table has writable bits {table:#010x}, "
+                           f"reg_fields {package:#010x}")
 
 
 def read_enums(path):
@@ -171,22 +230,25 @@ def define(name, value):
     return f"#define {name:<40} {value}"
 
 
-def render(registers, enums, sources):
+def render(registers, enums, sources, options):
+    guard = f"{options.prefix}_REGS_H"
     lines = [
         f"/* Generated by sw/gen_regs_header.py from {', '.join(sources)}. Do not edit. */",
-        "/* Murter-COT register map, byte offsets from the block base */",
+        f"/* {options.title}, byte offsets from the block base */",
         "",
-        "#ifndef MRT_REGS_H",
-        "#define MRT_REGS_H",
+        f"#ifndef {guard}",
+        f"#define {guard}",
         "",
     ]
     for register in registers:
-        prefix = f"MRT_{register['name']}"
+        prefix = f"{options.prefix}_{register['name']}"
         access = register_access(register)
         title = register["name"] + ("[n]" if register["count"] > 1 else "")
         lines.append(f"/* {title}, {ACCESS_WORDS.get(access, 'mixed access')} */")
         if register["count"] > 1:
-            lines.append(define(f"{prefix}_OFFSET(n)", f"(0x{register['offset']:03X}u + {WORD_BYTES}u * (n))"))
+            stride = register["stride"]
+            step = f"{stride}u" if stride == WORD_BYTES else f"0x{stride:03X}u"
+            lines.append(define(f"{prefix}_OFFSET(n)", f"(0x{register['offset']:03X}u + {step} * (n))"))
             lines.append(define(f"{prefix}_COUNT", f"{register['count']}u"))
         else:
             lines.append(define(f"{prefix}_OFFSET", f"0x{register['offset']:03X}u"))
@@ -203,7 +265,7 @@ def render(registers, enums, sources):
             lines.append(define(f"{field_prefix}_WIDTH", f"{field['width']}u"))
             lines.append(define(f"{field_prefix}_MASK", f"0x{field['mask']:08X}u"))
         lines.append("")
-    for enum, prefix in ENUMS:
+    for enum, prefix in options.enums:
         if enum not in enums or not enums[enum]:
             raise MapError(f"enumeration {enum} not found in the shared package")
         lines.append(f"/* Codes of {enum} */")
@@ -214,13 +276,41 @@ def render(registers, enums, sources):
     return "\n".join(lines) + "\n"
 
 
+def parse_enums(text):
+    """Read enum:PREFIX pairs separated by commas."""
+    pairs = []
+    for item in text.split(","):
+        enum, _, prefix = item.partition(":")
+        if not enum or not prefix:
+            raise argparse.ArgumentTypeError(f"'{item}' is not enum:PREFIX")
+        pairs.append((enum.strip(), prefix.strip()))
+    return tuple(pairs)
+
+
+def source_name(path):
+    try:
+        return str(path.resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Write sw/mrt_regs.h from the field table and the RTL packages.")
+        description="Write a register header from a field table and the RTL packages. "
+        "The defaults give sw/mrt_regs.h.")
     parser.add_argument("--table", type=Path, default=ROOT / "sw" / "mrt_regs.csv")
     parser.add_argument("--reg-pkg", type=Path, default=ROOT / "rtl" / "pkg" / "mrt_reg_pkg.sv")
     parser.add_argument("--pkg", type=Path, default=ROOT / "rtl" / "pkg" / "mrt_pkg.sv")
     parser.add_argument("--out", type=Path, default=ROOT / "sw" / "mrt_regs.h")
+    parser.add_argument("--prefix", default="MRT", help="prefix of every C name")
+    parser.add_argument("--title", default="Murter-COT register map")
+    parser.add_argument("--enums", type=parse_enums, default=ENUMS,
+                        help="enumerations to copy, as enum:PREFIX,enum:PREFIX")
+    parser.add_argument("--array-suffix", default="0",
+                        help="suffix of the address constant of an array's first word")
+    parser.add_argument("--check-resets", action="store_true",
+                        help="also compare the package's Reset constants and reg_fields() "
+                        "with the table")
     parser.add_argument("--check", action="store_true", help="compare with the header on disk")
     args = parser.parse_args()
 
@@ -232,19 +322,27 @@ def main():
               f"{sum(len(r['fields']) for r in registers)} fields")
         print(f"checking offsets against {args.reg_pkg}")
         addresses, id_value = read_addresses(args.reg_pkg)
-        check_addresses(registers, addresses, id_value)
+        check_addresses(registers, addresses, id_value, args.array_suffix)
         print(f"  {len(addresses)} address constants agree")
+        if args.check_resets:
+            resets = read_resets(args.reg_pkg)
+            check_resets(registers, resets)
+            print(f"  {len(resets)} reset constants agree")
+            masks = read_field_masks(args.reg_pkg)
+            check_field_masks(registers, masks)
+            print(f"  writable bits of {len(masks)} registers agree")
         print(f"reading enumerations from {args.pkg}")
         enums = read_enums(args.pkg)
-        sources = ["sw/mrt_regs.csv", "rtl/pkg/mrt_reg_pkg.sv", "rtl/pkg/mrt_pkg.sv"]
-        text = render(registers, enums, sources)
+        sources = [source_name(path) for path in (args.table, args.reg_pkg, args.pkg)]
+        text = render(registers, enums, sources, args)
     except (MapError, OSError, KeyError) as exc:
         print(f"error: {exc}", file=sys.stderr)
         return 1
 
     if args.check:
         if not args.out.exists() or args.out.read_text() != text:
-            print(f"error: {args.out} is not up to date, run sw/gen_regs_header.py", file=sys.stderr)
+            print(f"error: {args.out} is not up to date, run sw/gen_regs_header.py "
+                  "with the same options", file=sys.stderr)
             return 1
         print(f"{args.out} is up to date")
         return 0
