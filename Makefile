@@ -30,9 +30,24 @@ PARAMS_no_tracking := ENABLE_TRACKING=0 ENABLE_SHEDDING=1
 PARAMS_no_shedding := ENABLE_TRACKING=1 ENABLE_SHEDDING=0
 PARAMS_neither := ENABLE_TRACKING=0 ENABLE_SHEDDING=0
 
+# The droop and power controller: its own top, file list and builds
+DPC_TOP := mrt_dpc_top
+DPC_RTL_LIST := $(MRT_RTL_ROOT)/mrt_dpc.f
+DPC_BUILDS := dpc4 dpc1
+PARAMS_dpc4 := NumDomains=4
+PARAMS_dpc1 := NumDomains=1
+
+# Register header of the droop and power controller, written by the same
+# generator as sw/mrt_regs.h
+DPC_HEADER_ARGS := --table sw/mrt_dpc_regs.csv --reg-pkg rtl/dpc/regs/mrt_dpc_regs_pkg.sv \
+  --pkg rtl/dpc/pkg/mrt_dpc_pkg.sv --out sw/mrt_dpc_regs.h --prefix MRT_DPC \
+  --title "Murter-DPC register map" --enums dpc_cause_e:MRT_DPC_CAUSE_,dpc_span_e:MRT_DPC_SPAN_ \
+  --array-suffix= --check-resets
+
 # Test lists: top-level tests, the reduced build's, then one list for each
-# unit testbench
-TEST_LISTS := dv/tests/tests.txt dv/tests/reduced.txt $(sort $(wildcard dv/tb/*/tests.txt))
+# unit testbench, then the droop and power controller's
+TEST_LISTS := dv/tests/tests.txt dv/tests/reduced.txt $(sort $(wildcard dv/tb/*/tests.txt)) \
+  $(wildcard dv/dpc/tests/tests.txt)
 KNOWN_ISSUES := dv/tests/known_issues.txt
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
 
@@ -45,11 +60,14 @@ COVER_WAIVERS := dv/tests/cover_waivers.txt
 MUTANT_SHARES ?= 3
 MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 2) / 3 )))
 
-.PHONY: help lint lint-waivers lint-format elab test synth pnr pulse-gate formal coverage mutants clean
+.PHONY: help lint lint-waivers lint-format elab test synth pnr pulse-gate formal coverage mutants \
+  regs-headers clean
 
 help:
-	@echo "make lint       Verilator -Wall and slang on the four shipped builds"
-	@echo "make elab       synthesis lint of the full build: no latch, loop, undriven or multiply driven net"
+	@echo "make lint       Verilator -Wall and slang on the four shipped builds and both DPC builds"
+	@echo "make elab       synthesis lint of the full build and both DPC builds: no latch, loop,"
+	@echo "                undriven or multiply driven net"
+	@echo "make regs-headers  write sw/mrt_regs.h and sw/mrt_dpc_regs.h from their field tables"
 	@echo "make test       unit and top-level tests (make test TESTS='a b' runs some)"
 	@echo "make coverage   tests with line and branch coverage, $(COVERAGE_MIN)% or more, and the cover points"
 	@echo "make formal     SymbiYosys proofs in dv/formal/"
@@ -63,7 +81,11 @@ help:
 
 # Lint
 
-LINT_RUNS := $(foreach build,$(BUILDS),verilator-$(build) slang-$(build))
+LINT_RUNS := $(foreach build,$(BUILDS) $(DPC_BUILDS),verilator-$(build) slang-$(build))
+
+# The droop and power controller's builds read their own top and file list
+$(foreach build,$(DPC_BUILDS),lint-verilator-$(build) lint-slang-$(build)): TOP := $(DPC_TOP)
+$(foreach build,$(DPC_BUILDS),lint-verilator-$(build) lint-slang-$(build)): RTL_LIST := $(DPC_RTL_LIST)
 
 lint: lint-waivers lint-format $(addprefix lint-,$(LINT_RUNS))
 	@echo "lint: $(words $(LINT_RUNS)) runs clean"
@@ -94,8 +116,8 @@ lint-verilator-%:
 	@echo "lint: verilator, $* build clean"
 
 # Waived in slang: a cast that widens a vector in a reduced build (nine lines
-# against eight built) is the same width in the full build, and is kept so that
-# one source serves every build.
+# against eight built, or one domain against four) is the same width in the
+# full build, and is kept so that one source serves every build.
 SLANG_WAIVERS := -Wno-useless-cast
 
 lint-slang-%:
@@ -180,6 +202,11 @@ mutants:
 # One-cell pulse gate on every phase
 pulse-gate: synth
 	@python3 syn/check_pulse_gate.py --netlist $(SYNTH_DIR)/$(TOP).v $(addprefix --lib ,$(SLOW_LIBS))
+
+# Register headers
+regs-headers:
+	@python3 sw/gen_regs_header.py
+	@python3 sw/gen_regs_header.py $(DPC_HEADER_ARGS)
 
 clean:
 	rm -rf build
