@@ -525,18 +525,26 @@ package mrt_dpc_regs_pkg;
   // Detector group
   // ---------------------------------------------------------------------------
 
+  function automatic logic [RegW-1:0] det_level_word(dpc_det_cfg_t cfg, int unsigned level);
+    logic [RegW-1:0] word;
+    word = '0;
+    for (int index = 0; index < NumLevels; index++) begin
+      if (level == index) begin
+        word[0+:ThrW]   = cfg.threshold[index];
+        word[16+:FiltW] = cfg.filter_m1[index];
+        word[24+:HystW] = cfg.hysteresis[index];
+      end
+    end
+    return word;
+  endfunction
+
   function automatic logic [RegW-1:0] det_word(dpc_det_cfg_t cfg, reg_e id);
     logic [RegW-1:0] word;
-    int unsigned level;
-    word  = '0;
-    level = 0;
+    word = '0;
     case (id)
-      REG_DET_LEVEL1, REG_DET_LEVEL2, REG_DET_LEVEL3: begin
-        level = 32'(id) - 32'(REG_DET_LEVEL1);
-        word[0+:ThrW] = cfg.threshold[level];
-        word[16+:FiltW] = cfg.filter_m1[level];
-        word[24+:HystW] = cfg.hysteresis[level];
-      end
+      REG_DET_LEVEL1: word = det_level_word(cfg, 0);
+      REG_DET_LEVEL2: word = det_level_word(cfg, 1);
+      REG_DET_LEVEL3: word = det_level_word(cfg, 2);
       REG_DET_SLOPE: begin
         word[0+:ThrW]  = cfg.slope_threshold;
         word[12+:2]    = cfg.slope_span;
@@ -563,23 +571,32 @@ package mrt_dpc_regs_pkg;
         word[0+:CurW]       = cfg.stale_current;
         word[16+:SatCountW] = cfg.stuck_count;
       end
-      default: word = '0;
+      default:        word = '0;
     endcase
     return word;
   endfunction
 
+  function automatic dpc_det_cfg_t det_level_set(dpc_det_cfg_t cfg, int unsigned level,
+                                                 logic [RegW-1:0] word);
+    dpc_det_cfg_t next;
+    next = cfg;
+    for (int index = 0; index < NumLevels; index++) begin
+      if (level == index) begin
+        next.threshold[index]  = word[0+:ThrW];
+        next.filter_m1[index]  = word[16+:FiltW];
+        next.hysteresis[index] = word[24+:HystW];
+      end
+    end
+    return next;
+  endfunction
+
   function automatic dpc_det_cfg_t det_set(dpc_det_cfg_t cfg, reg_e id, logic [RegW-1:0] word);
     dpc_det_cfg_t next;
-    int unsigned  level;
-    next  = cfg;
-    level = 0;
+    next = cfg;
     case (id)
-      REG_DET_LEVEL1, REG_DET_LEVEL2, REG_DET_LEVEL3: begin
-        level = 32'(id) - 32'(REG_DET_LEVEL1);
-        next.threshold[level] = word[0+:ThrW];
-        next.filter_m1[level] = word[16+:FiltW];
-        next.hysteresis[level] = word[24+:HystW];
-      end
+      REG_DET_LEVEL1: next = det_level_set(cfg, 0, word);
+      REG_DET_LEVEL2: next = det_level_set(cfg, 1, word);
+      REG_DET_LEVEL3: next = det_level_set(cfg, 2, word);
       REG_DET_SLOPE: begin
         next.slope_threshold = word[0+:ThrW];
         next.slope_span = dpc_span_e'(word[12+:2]);
