@@ -1,7 +1,7 @@
 # Team tool commands: synthesis lint, synthesis, layout and equivalence
 #
 # Included by the top-level Makefile, which sets TOP, RTL_LIST, PARAMS_full,
-# MRT_BUILD_ROOT and JOBS.
+# the DPC_* names, MRT_BUILD_ROOT and JOBS.
 
 GATESYN ?= gatesyn
 LAYPNR ?= laypnr
@@ -52,7 +52,10 @@ tools-check:
 	  echo "tools: $$($$tool --version | head -n 1)"; \
 	done
 
-# Synthesis lint: latches, loops, undriven and multiply driven nets
+# Synthesis lint: latches, loops, undriven and multiply driven nets, in the
+# buck controller's full build and both builds of the droop and power
+# controller (DPC_TOP, DPC_RTL_LIST, DPC_BUILDS and PARAMS_<build> come from the
+# Makefile)
 elab:
 	@$(call need_tool,$(GATESYN),elab)
 	@mkdir -p $(ELAB_DIR)
@@ -61,6 +64,13 @@ elab:
 	  --lists $(ELAB_DIR)/ -F $(RTL_LIST) > $(ELAB_DIR)/lint.log 2>&1 \
 	  || { cat $(ELAB_DIR)/lint.log; echo "elab: FAILED"; exit 1; }
 	@grep -E '^(Warning|ERROR)' $(ELAB_DIR)/lint.log || true
+	@$(foreach build,$(DPC_BUILDS), \
+	  echo "elab: gatesyn lint, $(DPC_TOP), $(build) build"; \
+	  mkdir -p $(ELAB_DIR)/$(build); \
+	  $(GATESYN) lint --top $(DPC_TOP) $(addprefix -G ,$(PARAMS_$(build))) --rules chip --no-latches \
+	    --lists $(ELAB_DIR)/$(build)/ -F $(DPC_RTL_LIST) > $(ELAB_DIR)/lint-$(build).log 2>&1 \
+	    || { cat $(ELAB_DIR)/lint-$(build).log; echo "elab: $(build) build FAILED"; exit 1; }; \
+	  grep -E '^(Warning|ERROR)' $(ELAB_DIR)/lint-$(build).log || true;)
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
 
 # Synthesis of the full build at the slow corner
