@@ -86,6 +86,23 @@ synth:
 	@grep -E '^(Warning|Note: \[FLOW-04)' $(SYNTH_DIR)/synth.log || true
 	@cat $(SYNTH_DIR)/summary.txt
 
+# Synthesis of the droop and power controller, four domains, at the slow corner
+DPC_SYNTH_DIR := $(MRT_BUILD_ROOT)/synth-dpc
+DPC_SDC_FILE := $(CURDIR)/syn/mrt_dpc_top.sdc
+
+.PHONY: synth-dpc
+synth-dpc:
+	@$(call need_tool,$(GATESYN),synth-dpc)
+	@$(call need_flow,synth-dpc)
+	@rm -rf $(DPC_SYNTH_DIR)
+	@mkdir -p $(DPC_SYNTH_DIR)
+	@echo "synth-dpc: gatesyn, $(DPC_TOP), ASAP7 slow corner"
+	@MRT_STAGE=synth $(GATESYN) $(TOOLS_DIR)/synth.tcl $(DPC_TOP) $(DPC_RTL_LIST) $(DPC_SDC_FILE) \
+	  $(DPC_SYNTH_DIR) $(JOBS) $(SLOW_LIBS) > $(DPC_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(DPC_SYNTH_DIR)/synth.log; echo "synth-dpc: FAILED"; exit 1; }
+	@grep -E '^(Warning|Note: \[FLOW-04)' $(DPC_SYNTH_DIR)/synth.log || true
+	@cat $(DPC_SYNTH_DIR)/summary.txt
+
 # Place and route under OpenROAD-flow-scripts, from the synthesized netlist
 pnr: synth
 	@$(call need_tool,$(LAYPNR),pnr)
