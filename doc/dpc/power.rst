@@ -237,10 +237,31 @@ Update timing
 
 The engine runs one job per cycle in this order: energy, long average, short
 average, then the current average of domains 0 to *N-1* (*N* is
-``NumDomains``), so an update has *J = N + 3* jobs. Each job passes four
-stages (low and high half of the difference, then low and high half of the
-sum), with the carry between halves registered. The live values are internal,
-so only the copies are seen:
+``NumDomains``), so an update has *J = N + 3* jobs. Job *j* passes four
+stages in cycles *t+1+j* to *t+4+j*, each on one 32-bit half of the 64-bit
+operands with the carry or borrow registered between halves:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Stage of job *j*
+   * - *t+1+j*
+     - Low half of ``(x << 20) - avg``, reading the live average's bits 31:0.
+   * - *t+2+j*
+     - High half of the difference, reading bits 63:32.
+   * - *t+3+j*
+     - Arithmetic shift of the 64-bit difference by *k*, and the low half of
+       ``avg + shifted``, reading bits 31:0.
+   * - *t+4+j*
+     - High half of the sum, reading bits 63:32, written at the edge that ends
+       the cycle.
+
+The energy job has 0 in place of the subtracted average and a shift of 0. A
+live value changes between these reads only when it is cleared by the enable
+or the domain mask, and then each stage uses what it reads. The live values
+are internal, so only the copies are seen:
 
 .. list-table::
    :header-rows: 1
