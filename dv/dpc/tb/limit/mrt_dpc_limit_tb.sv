@@ -55,37 +55,37 @@ module mrt_dpc_limit_tb
     output logic [NumDomains-1:0]                 log_rest_o
 );
 
-  dpc_glb_cfg_t                                  glb;
-  dpc_time_t                                     time_base;
-  dpc_lim_pkg_cfg_t                              pkg_cfg;
-  dpc_lim_dom_cfg_t [NumDomains-1:0]             dom_cfg;
-  dpc_meter_t       [NumDomains-1:0]             meter;
-  dpc_pkg_avg_t                                  pkg_avg;
-  dpc_log_req_t     [NumDomains-1:0]             log_floor;
+  dpc_glb_cfg_t                      glb;
+  dpc_time_t                         time_base;
+  dpc_lim_pkg_cfg_t                  pkg_cfg;
+  dpc_lim_dom_cfg_t [NumDomains-1:0] dom_cfg;
+  dpc_meter_t       [NumDomains-1:0] meter;
+  dpc_pkg_avg_t                      pkg_avg;
+  dpc_log_req_t     [NumDomains-1:0] log_floor;
 
   // Pack the settings
   always_comb begin
-    glb                      = '0;
-    glb.enable               = enable_i;
-    glb.domain_mask          = MaxDomains'(domain_mask_i);
-    glb.tick_div             = 16'd399;
-    time_base.now            = now_i;
-    time_base.us_tick        = 1'b0;
+    glb                           = '0;
+    glb.enable                    = enable_i;
+    glb.domain_mask               = MaxDomains'(domain_mask_i);
+    glb.tick_div                  = 16'd399;
+    time_base.now                 = now_i;
+    time_base.us_tick             = 1'b0;
 
-    pkg_cfg.long_limit       = long_limit_i;
-    pkg_cfg.long_gains.kp    = long_kp_i;
-    pkg_cfg.long_gains.ki    = long_ki_i;
-    pkg_cfg.long_gains.err_shift = long_shift_i;
-    pkg_cfg.short_limit      = short_limit_i;
-    pkg_cfg.short_gains.kp   = short_kp_i;
-    pkg_cfg.short_gains.ki   = short_ki_i;
+    pkg_cfg.long_limit            = long_limit_i;
+    pkg_cfg.long_gains.kp         = long_kp_i;
+    pkg_cfg.long_gains.ki         = long_ki_i;
+    pkg_cfg.long_gains.err_shift  = long_shift_i;
+    pkg_cfg.short_limit           = short_limit_i;
+    pkg_cfg.short_gains.kp        = short_kp_i;
+    pkg_cfg.short_gains.ki        = short_ki_i;
     pkg_cfg.short_gains.err_shift = short_shift_i;
-    pkg_cfg.ctl_period_m1    = ctl_period_m1_i;
-    pkg_cfg.raise_step       = raise_step_i;
-    pkg_cfg.floor_ticks      = floor_ticks_i;
+    pkg_cfg.ctl_period_m1         = ctl_period_m1_i;
+    pkg_cfg.raise_step            = raise_step_i;
+    pkg_cfg.floor_ticks           = floor_ticks_i;
 
-    pkg_avg.long_power       = long_power_i;
-    pkg_avg.short_power      = short_power_i;
+    pkg_avg.long_power            = long_power_i;
+    pkg_avg.short_power           = short_power_i;
 
     for (int unsigned d = 0; d < NumDomains; d++) begin
       dom_cfg[d].cur_limit           = cur_limit_i[d];
@@ -123,9 +123,9 @@ module mrt_dpc_limit_tb
 
   // Unpack the log requests
   for (genvar d = 0; d < NumDomains; d++) begin : g_log
-    assign log_valid_o[d]  = log_floor[d].valid;
-    assign log_time_o[d]   = log_floor[d].entry.time_stamp;
-    assign log_cause_o[d]  = log_floor[d].entry.cause;
+    assign log_valid_o[d] = log_floor[d].valid;
+    assign log_time_o[d] = log_floor[d].entry.time_stamp;
+    assign log_cause_o[d] = log_floor[d].entry.cause;
     assign log_domain_o[d] = log_floor[d].entry.domain;
     assign log_rest_o[d]   = |{log_floor[d].entry.duration, log_floor[d].entry.level,
                                log_floor[d].entry.deficit};

@@ -56,29 +56,29 @@ module mrt_dpc_power_tb
     output logic [3*NumDomains:0]                 log_rest_o
 );
 
-  dpc_glb_cfg_t                                  glb;
-  dpc_time_t                                     time_base;
-  dpc_pwr_cfg_t     [NumDomains-1:0]             cfg;
-  dpc_pkg_cfg_t                                  pkg_cfg;
-  dpc_meter_t       [NumDomains-1:0]             meter;
-  dpc_pkg_avg_t                                  pkg_avg;
-  dpc_log_req_t     [NumDomains-1:0]             log_lost;
-  dpc_log_req_t     [NumDomains-1:0]             log_returned;
-  dpc_log_req_t     [NumDomains-1:0]             log_cur_trip;
-  dpc_log_req_t                                  log_pkg_trip;
-  dpc_log_req_t     [3*NumDomains:0]             log_all;
+  dpc_glb_cfg_t                  glb;
+  dpc_time_t                     time_base;
+  dpc_pwr_cfg_t [NumDomains-1:0] cfg;
+  dpc_pkg_cfg_t                  pkg_cfg;
+  dpc_meter_t   [NumDomains-1:0] meter;
+  dpc_pkg_avg_t                  pkg_avg;
+  dpc_log_req_t [NumDomains-1:0] log_lost;
+  dpc_log_req_t [NumDomains-1:0] log_returned;
+  dpc_log_req_t [NumDomains-1:0] log_cur_trip;
+  dpc_log_req_t                  log_pkg_trip;
+  dpc_log_req_t [3*NumDomains:0] log_all;
 
   // Pack the settings
   always_comb begin
-    glb                     = '0;
-    glb.enable              = enable_i;
-    glb.domain_mask         = MaxDomains'(domain_mask_i);
-    glb.tick_div            = 16'd399;
-    time_base.now           = now_i;
-    time_base.us_tick       = us_tick_i;
-    pkg_cfg.peak_power      = peak_power_i;
-    pkg_cfg.long_avg_k      = long_avg_k_i;
-    pkg_cfg.short_avg_k     = short_avg_k_i;
+    glb                 = '0;
+    glb.enable          = enable_i;
+    glb.domain_mask     = MaxDomains'(domain_mask_i);
+    glb.tick_div        = 16'd399;
+    time_base.now       = now_i;
+    time_base.us_tick   = us_tick_i;
+    pkg_cfg.peak_power  = peak_power_i;
+    pkg_cfg.long_avg_k  = long_avg_k_i;
+    pkg_cfg.short_avg_k = short_avg_k_i;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       cfg[d].volt_offset   = volt_offset_i[d];
       cfg[d].volt_gain     = volt_gain_i[d];
@@ -121,21 +121,21 @@ module mrt_dpc_power_tb
   assign short_power_o = pkg_avg.short_power;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_meter
-    assign volt_o[d]       = meter[d].volt;
-    assign current_o[d]    = meter[d].current;
-    assign power_o[d]      = meter[d].power;
-    assign stale_o[d]      = meter[d].stale;
-    assign cur_trip_o[d]   = meter[d].cur_trip;
-    assign log_all[3*d]    = log_lost[d];
-    assign log_all[3*d+1]  = log_returned[d];
-    assign log_all[3*d+2]  = log_cur_trip[d];
+    assign volt_o[d]      = meter[d].volt;
+    assign current_o[d]   = meter[d].current;
+    assign power_o[d]     = meter[d].power;
+    assign stale_o[d]     = meter[d].stale;
+    assign cur_trip_o[d]  = meter[d].cur_trip;
+    assign log_all[3*d]   = log_lost[d];
+    assign log_all[3*d+1] = log_returned[d];
+    assign log_all[3*d+2] = log_cur_trip[d];
   end
   assign log_all[3*NumDomains] = log_pkg_trip;
 
   for (genvar r = 0; r <= 3 * NumDomains; r++) begin : g_log
-    assign log_valid_o[r]  = log_all[r].valid;
-    assign log_time_o[r]   = log_all[r].entry.time_stamp;
-    assign log_cause_o[r]  = log_all[r].entry.cause;
+    assign log_valid_o[r] = log_all[r].valid;
+    assign log_time_o[r] = log_all[r].entry.time_stamp;
+    assign log_cause_o[r] = log_all[r].entry.cause;
     assign log_domain_o[r] = log_all[r].entry.domain;
     assign log_rest_o[r]   = |{log_all[r].entry.duration, log_all[r].entry.level,
                                log_all[r].entry.deficit};
