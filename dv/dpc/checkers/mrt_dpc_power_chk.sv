@@ -129,19 +129,19 @@ module mrt_dpc_power_chk
     logic chk_active;
     logic chk_active_q;
     logic chk_stale_q;
-    logic chk_trip_q;
+    logic chk_cur_trip_q;
 
     assign chk_active = regs_pwr_glb_i.enable && regs_pwr_glb_i.domain_mask[d];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         chk_active_q <= 1'b0;
-        chk_stale_q  <= 1'b0;
-        chk_trip_q   <= 1'b0;
+        chk_stale_q <= 1'b0;
+        chk_cur_trip_q <= 1'b0;
       end else begin
         chk_active_q <= chk_active;
-        chk_stale_q  <= pwr_all_meter_o[d].stale;
-        chk_trip_q   <= pwr_all_meter_o[d].cur_trip;
+        chk_stale_q <= pwr_all_meter_o[d].stale;
+        chk_cur_trip_q <= pwr_all_meter_o[d].cur_trip;
       end
     end
 
@@ -167,7 +167,7 @@ module mrt_dpc_power_chk
         chk_active_q && chk_active |->
         pwr_log_telem_lost_o[d].valid == (pwr_all_meter_o[d].stale && !chk_stale_q) &&
         pwr_log_telem_returned_o[d].valid == (!pwr_all_meter_o[d].stale && chk_stale_q) &&
-        pwr_log_cur_trip_o[d].valid == (pwr_all_meter_o[d].cur_trip && !chk_trip_q))
+        pwr_log_cur_trip_o[d].valid == (pwr_all_meter_o[d].cur_trip && !chk_cur_trip_q))
     else $error("power: domain %0d log request does not match its flag", d);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
