@@ -219,6 +219,41 @@ high in cycle n, and the droop unit closes the event at edge n+1, the same
 edge at which the new settings arrive. The limiter groups have no forced
 commit. To apply them while the block runs, wait for the next control tick.
 
+Timing summary
+--------------
+
+The table collects the cycles at which an access takes effect. A write
+transfer ends at edge n, and the first access cycle of a read is cycle c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Effect
+   * - write to a direct register (CTRL, TICK, PROCHOT_MIN, PKG_*, PWR_*,
+       THR_FORCE, IRQ_ENABLE)
+     - new value at the unit outputs and over APB from cycle n
+   * - write to a shadow register
+     - new shadow value over APB from cycle n, live copy unchanged
+   * - COMMIT
+     - PENDING set from cycle n, the group applies in the first cycle at or
+       after cycle n in which its safe point holds, live copy from the cycle
+       after that
+   * - FORCE_COMMIT
+     - applies in cycle n, live copy from cycle n+1, ``regs_droop_close_o``
+       in cycle n if the event is open
+   * - LOG_POP
+     - ``regs_log_pop_o`` high in cycle n, head removed at edge n+1
+   * - IRQ_STATUS (W1C)
+     - bit clear from cycle n, unless its event is also registered at edge n
+   * - read of ENERGY_LO
+     - high word captured at edge c+1
+   * - any read
+     - returns the content in cycle c
+
+The live copies of the shadow groups cannot be read over APB.
+
 The interrupt
 -------------
 
