@@ -188,8 +188,8 @@ raises ``lim_regs_apply_i``, so its groups apply while it is disabled too.
 Commit
 ~~~~~~
 
-Writing 1 to a bit of COMMIT marks its group pending. A group applies in
-every cycle in which it is pending and its safe point holds. If the COMMIT
+Writing 1 to a bit of COMMIT marks its group pending. A pending group
+applies in the first cycle in which its safe point holds. If the COMMIT
 write ends at edge n, the group is pending in cycle n, so the earliest it can
 apply is cycle n. A group that applies in cycle c copies the shadow as it is
 in cycle c into the live copy at edge c+1. The unit sees the new settings from
@@ -231,8 +231,8 @@ transfer ends at edge n, and the first access cycle of a read is cycle c.
 
    * - Access
      - Effect
-   * - write to a direct register (CTRL, TICK, PROCHOT_MIN, PKG_*, PWR_*,
-       THR_FORCE, IRQ_ENABLE)
+   * - write to a direct register (CTRL, TICK, PROCHOT_MIN, PKG_PEAK_POWER,
+       PKG_AVG_K, PWR_*, THR_FORCE, IRQ_ENABLE)
      - new value at the unit outputs and over APB from cycle n
    * - write to a shadow register
      - new shadow value over APB from cycle n, live copy unchanged
