@@ -44,8 +44,8 @@ Every register holds its reset value in cycle 0, as listed in the register
 map. The APB port works from cycle 0 whether or not the block is enabled. A
 transfer whose setup cycle is cycle 0 completes normally, with
 ``apb_pready_o`` high in cycle 2, and a write in it takes effect at edge 3.
-``apb_pready_o`` is low only in reset and in the first access cycle of each
-transfer, and never waits for CTRL.ENABLE.
+Out of reset, ``apb_pready_o`` rises in the second access cycle of every
+transfer and never waits for CTRL.ENABLE.
 
 The throttle, cap, boost, PROCHOT and interrupt outputs stay idle until you
 set CTRL.ENABLE. You can program every setting, commit the shadow groups and
