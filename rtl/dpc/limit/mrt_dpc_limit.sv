@@ -29,7 +29,7 @@ module mrt_dpc_limit
     output dpc_log_req_t [NumDomains-1:0]           lim_log_floor_o
 );
 
-  // Loops: long and short package windows, then one per domain
+  // Order loops: long and short package windows, then one per domain
   localparam int unsigned LoopLong = 0;
   localparam int unsigned LoopShort = 1;
   localparam int unsigned LoopCur = NumPkgLoops;
@@ -37,7 +37,7 @@ module mrt_dpc_limit
   localparam int unsigned LoopW = $clog2(NumPkgLoops + MaxDomains);
   localparam int unsigned NumSlots = 1 << LoopW;
 
-  // Integrators in 2^-16 cap codes
+  // Keep integrators in 2^-16 cap codes
   localparam int unsigned IntFracW = 16;
   localparam int unsigned IntW = CapW + IntFracW;
   localparam int unsigned PropW = 2 * CoefW;
@@ -46,7 +46,7 @@ module mrt_dpc_limit
   localparam logic [IntW-1:0] IntReset = {CapNone, {IntFracW{1'b0}}};
   localparam logic signed [SumW-1:0] IntMax = SumW'((1 << IntW) - 1);
 
-  // Pass schedule, in cycles after the control tick
+  // Schedule the pass, in cycles after the control tick
   localparam int unsigned StepW = 5;
   localparam int unsigned StepIssue = 1;
   localparam int unsigned StepPkgCap = 7;
@@ -73,7 +73,7 @@ module mrt_dpc_limit
     return (a < b) ? a : b;
   endfunction
 
-  // Raise limit, formed in 9 bits
+  // Bound a rise, formed in 9 bits
   function automatic logic [CapW-1:0] raise_bound(input logic [CapW-1:0] cap,
                                                   input logic [CapW-1:0] step);
     logic [CapW:0] sum;
@@ -81,14 +81,14 @@ module mrt_dpc_limit
     return sum[CapW] ? CapNone : sum[CapW-1:0];
   endfunction
 
-  // Synchronous clears
+  // Clear with the enable and the mask
   logic                  clear;
   logic [NumDomains-1:0] clear_domain;
 
   assign clear = !regs_lim_glb_i.enable;
   assign clear_domain = ~regs_lim_glb_i.domain_mask[NumDomains-1:0];
 
-  // Control tick counter, skipped while a pass runs
+  // Count updates to the control tick, skipped while a pass runs
   logic [CtlPeriodW-1:0] period_count_q;
   logic                  period_wrap;
   logic                  apply_d;
@@ -132,7 +132,7 @@ module mrt_dpc_limit
     end
   end
 
-  // Stale domains as seen in the tick cycle
+  // Sample stale domains in the tick cycle
   logic [NumDomains-1:0] stale_q;
   logic                  pkg_hold;
 
@@ -150,7 +150,7 @@ module mrt_dpc_limit
 
   assign pkg_hold = |stale_q;
 
-  // Operands of every loop slot
+  // Gather the operands of every loop slot
   logic       [NumSlots-1:0][PkgPowW-1:0] loop_limit;
   logic       [NumSlots-1:0][PkgPowW-1:0] loop_average;
   dpc_gains_t [NumSlots-1:0]              loop_gains;
@@ -176,7 +176,7 @@ module mrt_dpc_limit
     end
   end
 
-  // PI engine, one loop issued per cycle
+  // Issue one loop per cycle to the PI engine
   logic                    issue;
   logic        [LoopW-1:0] issue_loop;
   logic                    valid_q4;
@@ -211,7 +211,7 @@ module mrt_dpc_limit
       .err_pos_q4_o(err_pos_q4)
   );
 
-  // Stage 5: loop output, kept per loop until write-back
+  // Form each loop's output and keep it until write-back
   logic signed [SumW-1:0] out_sum;
   logic signed [OutW-1:0] out_full;
 
@@ -256,7 +256,7 @@ module mrt_dpc_limit
   assign out_long  = clip_cap(result_out_q[LoopLong]);
   assign out_short = clip_cap(result_out_q[LoopShort]);
 
-  // Package cap, before any domain's own limits
+  // Set the package cap, before any domain's own limits
   logic [CapW-1:0] pkg_cap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,7 +270,7 @@ module mrt_dpc_limit
     end
   end
 
-  // Domain caps and floor detection
+  // Set domain caps and detect floors
   logic  [NumDomains-1:0][       CapW-1:0] cap_q;
   logic  [NumDomains-1:0]                  update_q;
   logic  [NumDomains-1:0]                  floor_q;
@@ -293,7 +293,7 @@ module mrt_dpc_limit
     logic                    release_floor;
     logic                    raise_floor;
 
-    // Bound and rate-limited cap
+    // Bound and rate-limit the cap
     assign out_cur = clip_cap(result_out_q[LoopCur+d]);
     assign bound = min_cap(
         min_cap(
@@ -308,7 +308,7 @@ module mrt_dpc_limit
         bound, raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step)
     );
 
-    // Binding loop, long on a tie
+    // Find the binding loop, long on a tie
     always_comb begin
       if (out_cur < min_cap(out_long, out_short)) begin
         binding  = BIND_CURRENT;
@@ -330,7 +330,7 @@ module mrt_dpc_limit
       endcase
     end
 
-    // Floor request
+    // Raise or release the floor request
     assign qualify = !stale_q[d] && (cap_d == regs_lim_dom_cfg_i[d].cap_floor) && bind_neg;
     assign count_next = !qualify ? '0 :
         (floor_count_q[d] == {FloorTicksW{1'b1}}) ? floor_count_q[d] : floor_count_q[d] + 1'b1;
@@ -371,7 +371,7 @@ module mrt_dpc_limit
     end
   end
 
-  // Integrator write-back, one loop per cycle
+  // Write back one integrator per cycle
   logic                    write;
   logic        [LoopW-1:0] write_loop;
   logic        [ CapW-1:0] applied;
@@ -446,7 +446,7 @@ module mrt_dpc_limit
     end
   end
 
-  // Outputs
+  // Drive the outputs
   assign lim_regs_apply_o = apply_q;
   assign cap_value_o      = cap_q;
   assign cap_update_o     = update_q;
@@ -463,7 +463,7 @@ module mrt_dpc_limit
     end
   end
 
-  // Inputs that the limiter does not use
+  // Sink the inputs that the limiter does not use
   logic unused_inputs;
 
   always_comb begin

@@ -38,7 +38,7 @@ module mrt_dpc_limit_pi
   localparam logic signed [DiffW-1:0] ErrMin = DiffW'(-(1 << (ErrW - 1)));
   localparam logic signed [SumW-1:0] IntMax = SumW'((1 << IntW) - 1);
 
-  // Stage 1: error, shifted and clipped
+  // Shift and clip the error
   logic signed [DiffW-1:0] diff;
   logic signed [DiffW-1:0] diff_shifted;
   logic signed [ ErrW-1:0] err;
@@ -78,7 +78,7 @@ module mrt_dpc_limit_pi
     end
   end
 
-  // Stage 2: proportional product
+  // Multiply the error by kp
   logic signed [PropW-1:0] prop;
 
   // The product of an unsigned 16-bit gain and a signed 16-bit error fits in 32 bits
@@ -110,10 +110,9 @@ module mrt_dpc_limit_pi
     end
   end
 
-  // Stage 3: integral product
+  // Multiply the error by ki
   logic signed [PropW-1:0] integ;
 
-  // The product of an unsigned 16-bit gain and a signed 16-bit error fits in 32 bits
   assign integ = PropW'($signed({1'b0, gains_i[loop_q2].ki}) * $signed({err_q2[ErrW-1], err_q2}));
 
   logic                    valid_q3;
@@ -146,7 +145,7 @@ module mrt_dpc_limit_pi
     end
   end
 
-  // Stage 4: integrator candidate, clipped to its range
+  // Add to the integrator and clip to its range
   logic signed [SumW-1:0] icand_sum;
   logic        [IntW-1:0] icand;
 

@@ -35,14 +35,14 @@ module mrt_dpc_power
     output dpc_log_req_t                  pwr_log_pkg_trip_o
 );
 
-  // Synchronous clears
+  // Clear with the enable and the mask
   logic                  clear;
   logic [NumDomains-1:0] clear_domain;
 
   assign clear = !regs_pwr_glb_i.enable;
   assign clear_domain = ~regs_pwr_glb_i.domain_mask[NumDomains-1:0];
 
-  // Domains
+  // Meter each domain
   dpc_meter_t [NumDomains-1:0] meter;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
@@ -64,7 +64,7 @@ module mrt_dpc_power
     );
   end
 
-  // Package sum, a stale domain counted at its programmed power
+  // Sum the package, a stale domain at its programmed power
   logic [PkgPowW-1:0] pkg_power_d;
   logic [PkgPowW-1:0] pkg_power_q;
 
@@ -88,7 +88,7 @@ module mrt_dpc_power
     end
   end
 
-  // Package peak power trip
+  // Compare with the peak power
   logic pkg_trip_d;
   logic pkg_trip_q;
   logic pkg_rise_q;
@@ -115,7 +115,7 @@ module mrt_dpc_power
     pwr_log_pkg_trip_o.entry.cause      = CAUSE_PKG_POWER;
   end
 
-  // Energy and averages
+  // Update energy and averages
   logic [NumDomains-1:0][ CurW-1:0] current;
   logic [NumDomains-1:0]            stale;
   logic [NumDomains-1:0][AvgKW-1:0] cur_k;
@@ -147,11 +147,11 @@ module mrt_dpc_power
       .done_o          (pwr_lim_avg_done_o)
   );
 
-  // Outputs
+  // Drive the outputs
   assign pwr_all_meter_o    = meter;
   assign pwr_all_pkg_trip_o = pkg_trip_q;
 
-  // Settings that the meter does not use
+  // Sink the settings that the meter does not use
   logic unused_glb;
 
   if (NumDomains < MaxDomains) begin : g_unused_mask

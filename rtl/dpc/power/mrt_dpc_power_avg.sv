@@ -26,7 +26,7 @@ module mrt_dpc_power_avg
     output logic                                    done_o
 );
 
-  // Jobs: energy, long average, short average, then one per domain
+  // Order jobs: energy, long average, short average, then one per domain
   localparam int unsigned JobEnergy = 0;
   localparam int unsigned JobLong = 1;
   localparam int unsigned JobShort = 2;
@@ -41,13 +41,13 @@ module mrt_dpc_power_avg
     return (k > AvgKW'(ShiftMax)) ? AvgKW'(ShiftMax) : k;
   endfunction
 
-  // Live values
+  // Hold the live values
   logic [   EnergyW-1:0]              energy_q;
   logic [   PkgAvgW-1:0]              long_avg_q;
   logic [   PkgAvgW-1:0]              short_avg_q;
   logic [NumDomains-1:0][CurAvgW-1:0] cur_avg_q;
 
-  // Snapshot at the tick
+  // Take a snapshot at the tick
   logic                               busy_q;
   logic                               start;
   logic [   PkgPowW-1:0]              snap_power_q;
@@ -104,7 +104,7 @@ module mrt_dpc_power_avg
     end
   end
 
-  // Operands of every job, widened to 64 bits. An average's job is
+  // Widen every job's operands to 64 bits. An average's job is
   // avg + ((x << 20) - avg) >>> k, and the energy's job is energy + (x - 0).
   logic [NumSlots-1:0][EnergyW-1:0] job_base;
   logic [NumSlots-1:0][EnergyW-1:0] job_sub;
@@ -140,7 +140,7 @@ module mrt_dpc_power_avg
     end
   end
 
-  // Stage 1: low half of the difference
+  // Subtract the low halves
   logic             valid_q1;
   logic [ JobW-1:0] job_q1;
   logic [HalfW-1:0] diff_low_q1;
@@ -171,7 +171,7 @@ module mrt_dpc_power_avg
     end
   end
 
-  // Stage 2: high half of the difference
+  // Subtract the high halves with the borrow
   logic               valid_q2;
   logic [   JobW-1:0] job_q2;
   logic [EnergyW-1:0] diff_q2;
@@ -198,7 +198,7 @@ module mrt_dpc_power_avg
     end
   end
 
-  // Stage 3: shift, then low half of the sum
+  // Shift, then add the low halves
   logic               valid_q3;
   logic [   JobW-1:0] job_q3;
   logic [  HalfW-1:0] sum_low_q3;
@@ -234,7 +234,7 @@ module mrt_dpc_power_avg
     end
   end
 
-  // Stage 4: high half of the sum, written back unless held
+  // Add the high halves with the carry, and write back unless held
   logic [EnergyW-1:0] result;
   logic               write;
 
@@ -336,7 +336,7 @@ module mrt_dpc_power_avg
     end
   end
 
-  // Outputs
+  // Drive the outputs
   assign pkg_power_copy_o           = pkg_power_copy_q;
   assign energy_copy_o              = energy_copy_q;
   assign pkg_avg_copy_o.long_power  = long_copy_q;

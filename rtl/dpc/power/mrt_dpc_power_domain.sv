@@ -28,7 +28,7 @@ module mrt_dpc_power_domain
   localparam int unsigned ProdW = SumW + GainW;
   localparam logic [CodeW-1:0] CodeMax = {CodeW{1'b1}};
 
-  // Offset, gain, truncating shift and clamp to the code range
+  // Apply offset and gain, then shift down and clamp to the code range
   function automatic logic signed [ProdW-1:0] correct_product(
       input logic [CodeW-1:0] raw, input logic signed [OffsetW-1:0] offset,
       input logic [GainW-1:0] gain);
@@ -51,7 +51,7 @@ module mrt_dpc_power_domain
     return shifted[CodeW-1:0];
   endfunction
 
-  // Port registers
+  // Register the port sample
   logic             valid_q1;
   logic [CodeW-1:0] volt_raw_q1;
   logic [CodeW-1:0] cur_raw_q1;
@@ -79,7 +79,7 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Offset and gain products
+  // Form the offset and gain products
   logic                    valid_q2;
   logic signed [ProdW-1:0] volt_prod_q2;
   logic signed [ProdW-1:0] cur_prod_q2;
@@ -107,7 +107,7 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Corrected codes
+  // Shift and clamp to corrected codes
   logic             valid_q3;
   logic [CodeW-1:0] volt_q3;
   logic [CodeW-1:0] cur_q3;
@@ -135,7 +135,7 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Domain power
+  // Multiply voltage by current
   logic [PowW-1:0] power_q4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,7 +148,7 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Telemetry watchdog
+  // Watch for telemetry silence
   logic [CycleW-1:0] silence_q;
   logic [CycleW-1:0] silence_next;
   logic              expire;
@@ -180,7 +180,7 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Peak current trip
+  // Compare with the peak current
   logic cur_trip_d;
   logic cur_trip_q;
 
@@ -196,7 +196,7 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Log strobes on each edge of stale and on each rise of the trip
+  // Flag each edge of stale and each rise of the trip
   logic lost_q;
   logic returned_q;
   logic cur_rise_q;
@@ -217,11 +217,11 @@ module mrt_dpc_power_domain
     end
   end
 
-  // Settings used by the package sum and the engine
+  // Sink the settings that the package sum and the engine use
   logic unused_cfg;
   assign unused_cfg       = ^{cfg_i.stale_power, cfg_i.cur_avg_k};
 
-  // Outputs
+  // Drive the outputs
   assign meter_o.volt     = volt_q3;
   assign meter_o.current  = cur_q3;
   assign meter_o.power    = power_q4;
