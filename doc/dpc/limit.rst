@@ -77,8 +77,8 @@ every other update in that cycle. Cleared state is:
 * every integrator at 255 x 2^16 (16,711,680), so a loop starts at no cap,
 * the control tick counter, the floor counters and the floor requests at 0.
 
-A cap that is cleared to 255 by the mask or the enable gives no
-``cap_update_o``. The processor must treat ``cap_value_o`` as a level while
+Reset leaves the unit in the same state. A cap that is cleared to 255 by the
+mask or the enable gives no ``cap_update_o``. The processor must treat ``cap_value_o`` as a level while
 the block is disabled.
 
 Control tick

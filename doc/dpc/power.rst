@@ -80,7 +80,7 @@ flops that belong to domain *d* are cleared in the same way. Cleared means 0
 for every value and flag, including the energy counter, the averages and their
 copies. A masked domain adds 0 to the package power, and its meter output and
 current average read 0. The clear takes priority over every other update in
-the same cycle.
+the same cycle. Reset leaves the unit in the same cleared state.
 
 Sample pipeline
 ---------------
@@ -206,8 +206,9 @@ update is running. The edge that ends cycle *t* takes a snapshot of:
 * each domain's ``meter.current`` and ``meter.stale`` visible in cycle *t*,
 * ``long_avg_k``, ``short_avg_k`` and each domain's ``cur_avg_k`` of cycle *t*.
 
-A sample whose power first shows in the package power in cycle *t+1* or later
-(a sample at the ports in cycle *t-4* or later) waits for the next tick. A
+A sample at the ports in cycle *t-5* or earlier is in the package power that
+the update adds, and one in cycle *t-3* or earlier is in the current snapshot.
+Later samples wait for the next tick. A
 domain that goes stale during the update is still updated from its snapshot.
 
 Arithmetic
