@@ -128,7 +128,8 @@ gain:
 The offset is 10-bit signed and the gain 12-bit unsigned with 11 fraction
 bits, so a gain of 2048 is 1.0. The shift is arithmetic and truncates toward
 minus infinity, and a negative result clamps to 0. The sum and the product
-form stage 2, the shift and the clamp stage 3.
+form stage 2 in cycle *s+1*, with the offset and gain of that cycle, and the
+shift and the clamp form stage 3.
 
 Power and package sum
 ~~~~~~~~~~~~~~~~~~~~~
@@ -188,9 +189,9 @@ Seen from the ports, a domain whose last valid sample was in cycle *s* goes
 stale in cycle *s+T+4* when cycles *s+1* to *s+T* carry no valid sample. A
 valid sample in cycle *s+T*, the cycle in which the timeout would expire,
 keeps the domain from going stale. After an enable or an unmask the pipeline
-starts empty and the counter at 0, so the first expiry is in cycle *e+T*,
-where *e* is the first enabled cycle, unless a valid sample in cycles *e* to
-*e+T-4* reaches stage 3 first.
+starts empty and the counter at 0, so the domain first goes stale in cycle
+*e+T*, where *e* is the first enabled cycle, unless a valid sample in cycles
+*e* to *e+T-4* reaches stage 3 first.
 
 While a domain is stale the package sum uses its ``stale_power``, its current
 average is held, and it shows no current trip. The limiter, the sense unit and
@@ -208,8 +209,8 @@ update is running. The edge that ends cycle *t* takes a snapshot of:
 
 A sample at the ports in cycle *t-5* or earlier is in the package power that
 the update adds, and one in cycle *t-3* or earlier is in the current snapshot.
-Later samples wait for the next tick. A
-domain that goes stale during the update is still updated from its snapshot.
+Later samples wait for the next tick. A domain that goes stale during the
+update is still updated from its snapshot.
 
 Arithmetic
 ~~~~~~~~~~
@@ -259,7 +260,8 @@ operands with the carry or borrow registered between halves:
      - High half of the sum, reading bits 63:32, written at the edge that ends
        the cycle.
 
-The energy job has 0 in place of the subtracted average and a shift of 0. A
+The energy job takes *P* in place of ``x << 20``, 0 in place of the
+subtracted average and a shift of 0, so its sum is ``energy + P``. A
 live value changes between these reads only when it is cleared by the enable
 or the domain mask, and then each stage uses what it reads. The live values
 are internal, so only the copies are seen:
