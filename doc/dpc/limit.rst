@@ -154,7 +154,8 @@ under its limit and pushes the output up.
 In cap units, ``kp`` gives kp / 65536 cap codes per unit of the shifted error
 and ``ki`` adds ki / 65536 cap codes per unit of the shifted error at every
 tick. As an example, with ``err_shift`` 8 a package error of 10 W (160,000
-units) gives e = 625, and ``kp`` of 26,843 then moves the output by about 256 codes.
+units) gives e = 625, and ``kp`` of 26,843 then moves the output by about 256
+codes.
 
 The averages and the limit are read in cycle *T+1+i*. Because the averages
 change only in the cycle of ``pwr_lim_avg_done_i``, a pass always reads the
@@ -177,8 +178,9 @@ Domain cap
 ~~~~~~~~~~
 
 In cycle *T+C+5*, when every loop is out, each enabled and unmasked domain's
-cap is registered from its previous value ``cap[d]``. ``stale[d]`` here is
-``pwr_lim_meter_i[d].stale`` as it was in cycle *T*.
+cap is registered from its previous value ``cap[d]``. Here and below,
+``stale[d]`` is ``pwr_lim_meter_i[d].stale`` and ``domain_mask[d]``, both as
+they were in cycle *T*.
 
 .. code-block:: text
 
@@ -215,10 +217,10 @@ to 255, has its integrator set so that its output with the same proportional
 term equals the applied value. Note that ``o`` is compared before its clip to
 0 to 255, so a loop that saturates the cap range is pulled back as well.
 
-A loop is held in these cases, with ``stale`` as sampled in cycle *T*:
+A loop is held in these cases:
 
 * loop 2 + *d* while domain *d* is stale,
-* loops 0 and 1 while any enabled and unmasked domain is stale.
+* loops 0 and 1 while ``stale`` is set for any domain.
 
 The outputs of held loops still join the minimum. A domain that goes stale
 during a pass, or whose telemetry returns during one, counts from the next
@@ -234,8 +236,10 @@ stale, its new cap equals ``cap_floor`` and its binding loop's error ``e`` is
 negative. An 8-bit counter per domain counts qualifying passes in a row,
 saturating at 255, and restarts at 0 on a pass that does not qualify.
 
-In the pass in which the counter reaches ``floor_ticks``, ``lim_thr_floor_o[d]``
-rises and the binding loop of that pass is latched. The request falls in the
+In a qualifying pass in which no request is up and the counter, this pass
+included, is at or above ``floor_ticks``, ``lim_thr_floor_o[d]`` rises and the
+binding loop of that pass is latched. The counter goes on counting while the
+request is up. The request falls in the
 first later pass in which the latched loop's ``e`` is positive or the domain
 is stale, and the counter then restarts at 0. An error of 0 keeps the request.
 A ``floor_ticks`` of 0 turns floor detection off for new requests. The request
