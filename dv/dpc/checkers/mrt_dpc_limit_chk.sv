@@ -52,6 +52,29 @@ module mrt_dpc_limit_chk
     end
   end
 
+  // Count cycles since the last pass started
+  localparam int unsigned PassCycles = 2 * (NumDomains + NumPkgLoops) + 6;
+  localparam int unsigned GapW = $clog2(PassCycles + 1);
+
+  logic [GapW-1:0] chk_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_gap_q <= GapW'(PassCycles);
+    end else if (lim_regs_apply_o) begin
+      chk_gap_q <= '0;
+    end else if (!regs_lim_glb_i.enable) begin
+      chk_gap_q <= GapW'(PassCycles);
+    end else if (chk_gap_q != GapW'(PassCycles)) begin
+      chk_gap_q <= chk_gap_q + 1'b1;
+    end
+  end
+
+  // Passes never overlap
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lim_regs_apply_o |-> chk_gap_q >= GapW'(PassCycles - 1))
+  else $error("limiter: a pass started while the last one ran");
+
   // Ticks follow the average updates, one cycle long, only while enabled
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lim_regs_apply_o |-> chk_done_q && !chk_apply_q && chk_enable_q)
