@@ -257,9 +257,11 @@ mask drops the request without an entry.
 Registers
 ---------
 
-The registers unit gives the addresses. Both groups are shadowed and apply at
-the edge that ends a cycle with ``lim_regs_apply_o`` high. ``dpc_gains_t``
-holds ``kp``, ``ki`` and ``err_shift`` of one loop.
+The registers unit gives the addresses, and its section is the reference for
+the reset values, which are repeated here. Both groups are shadowed. They
+apply at the edge that ends a cycle with ``lim_regs_apply_o`` high, and at
+once while the block is disabled, as the registers section describes.
+``dpc_gains_t`` holds ``kp``, ``ki`` and ``err_shift`` of one loop.
 
 .. list-table::
    :header-rows: 1
@@ -275,7 +277,7 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Limit of the long package average, 62.5 uW units.
    * - ``long_gains``
      - 16, 16, 5
-     - 0, 0, 0
+     - 256, 16, 8
      - Gains of the long package loop.
    * - ``short_limit``
      - 26
@@ -283,7 +285,7 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Limit of the short package average, 62.5 uW units.
    * - ``short_gains``
      - 16, 16, 5
-     - 0, 0, 0
+     - 256, 16, 8
      - Gains of the short package loop.
    * - ``ctl_period_m1``
      - 10
@@ -312,7 +314,7 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Limit of the domain's current average, 0.125 A units.
    * - ``cur_gains``
      - 16, 16, 5
-     - 0, 0, 0
+     - 256, 16, 0
      - Gains of the domain's current loop.
    * - ``sw_max``
      - 8
@@ -320,13 +322,13 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Software maximum of the cap.
    * - ``failsafe_cap``
      - 8
-     - 255
+     - 128
      - Cap bound while the domain's telemetry is stale.
    * - ``cap_floor``
      - 8
-     - 0
+     - 16
      - Lowest cap.
 
-With every gain at 0 the loops output 255, so the reset values give no cap.
-The read-only results are each domain's cap and floor request. They read 255
+At the reset limits no error is negative, so the loops output 255 and the
+reset values give no cap while telemetry is fresh. The read-only results are each domain's cap and floor request. They read 255
 and 0 after reset and while the block is disabled.

@@ -332,7 +332,8 @@ the first rise after it gives a request as usual.
 Registers
 ---------
 
-The registers unit gives the addresses. The fields below are the members of
+The registers unit gives the addresses, and its section is the reference for
+the reset values, which are repeated here. The fields below are the members of
 ``dpc_pwr_cfg_t`` (one per domain) and ``dpc_pkg_cfg_t``. They act at once,
 from the cycle after they are written.
 
@@ -366,7 +367,7 @@ from the cycle after they are written.
      - Current trip when the corrected current is above it.
    * - ``telem_timeout``
      - 16
-     - 0
+     - 400
      - Cycles without telemetry before the domain goes stale, 0 is off.
    * - ``stale_power``
      - 24
@@ -374,7 +375,7 @@ from the cycle after they are written.
      - Power term of a stale domain in the package sum, 62.5 uW units.
    * - ``cur_avg_k``
      - 5
-     - 8
+     - 10
      - Shift of the domain's current average.
    * - ``peak_power``
      - 26
@@ -382,7 +383,7 @@ from the cycle after they are written.
      - Package trip when the package power is above it.
    * - ``long_avg_k``
      - 5
-     - 16
+     - 14
      - Shift of the long package average.
    * - ``short_avg_k``
      - 5
