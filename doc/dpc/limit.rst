@@ -101,8 +101,8 @@ before the commit.
 A pass runs from cycle *T* to cycle *T + 2C + 5*. A control tick that falls
 in one of these cycles (a pulse in cycle *A* with *A+1* in that range) is
 skipped. It gives no ``lim_regs_apply_o`` and no pass, but the counter still
-restarts. With ``ctl_period_m1`` of 0 no tick is skipped while ``tick_div`` is
-at least *2N + 9*.
+restarts. If you run with ``ctl_period_m1`` of 0, keep ``tick_div`` at
+*2N + 9* or above and no tick is skipped.
 
 Loops and engine
 ----------------
@@ -151,9 +151,9 @@ shifts are arithmetic and round toward minus infinity. ``o`` is kept as a
 17-bit signed value for anti-windup. A positive error means the average is
 under its limit and pushes the output up.
 
-In cap units, ``kp`` gives kp / 65536 cap codes per unit of the shifted error
-and ``ki`` adds ki / 65536 cap codes per unit of the shifted error at every
-tick. As an example, with ``err_shift`` 8 a package error of 10 W (160,000
+When you choose the gains, note that ``kp`` gives kp / 65536 cap codes per
+unit of the shifted error, and ``ki`` adds ki / 65536 cap codes per unit of
+the shifted error at every tick. As an example, with ``err_shift`` 8 a package error of 10 W (160,000
 units) gives e = 625, and ``kp`` of 26,843 then moves the output by about 256
 codes.
 

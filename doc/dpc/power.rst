@@ -286,9 +286,9 @@ are internal, so only the copies are seen:
 The copies are the energy, the package power *P* of the update, the integer
 parts of both package averages and every domain's current average. All of
 them are written at the one edge that ends cycle *t+N+7*. A tick in cycles
-*t+1* to *t+N+7* is ignored and adds nothing to the energy, so software that
-needs an exact energy must keep ``tick_div`` at ``NumDomains + 7`` or above.
-The reset value of ``tick_div`` is far above that.
+*t+1* to *t+N+7* is ignored and adds nothing to the energy. If you need an
+exact energy, keep ``tick_div`` at ``NumDomains + 7`` or above. The reset
+value of ``tick_div`` is far above that.
 
 Reads during an update
 ~~~~~~~~~~~~~~~~~~~~~~
