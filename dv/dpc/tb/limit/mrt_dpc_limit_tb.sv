@@ -65,27 +65,27 @@ module mrt_dpc_limit_tb
 
   // Pack the settings
   always_comb begin
-    glb                           = '0;
-    glb.enable                    = enable_i;
-    glb.domain_mask               = MaxDomains'(domain_mask_i);
-    glb.tick_div                  = 16'd399;
-    time_base.now                 = now_i;
-    time_base.us_tick             = 1'b0;
+    glb                             = '0;
+    glb.enable                      = enable_i;
+    glb.domain_mask[NumDomains-1:0] = domain_mask_i;
+    glb.tick_div                    = 16'd399;
+    time_base.now                   = now_i;
+    time_base.us_tick               = 1'b0;
 
-    pkg_cfg.long_limit            = long_limit_i;
-    pkg_cfg.long_gains.kp         = long_kp_i;
-    pkg_cfg.long_gains.ki         = long_ki_i;
-    pkg_cfg.long_gains.err_shift  = long_shift_i;
-    pkg_cfg.short_limit           = short_limit_i;
-    pkg_cfg.short_gains.kp        = short_kp_i;
-    pkg_cfg.short_gains.ki        = short_ki_i;
-    pkg_cfg.short_gains.err_shift = short_shift_i;
-    pkg_cfg.ctl_period_m1         = ctl_period_m1_i;
-    pkg_cfg.raise_step            = raise_step_i;
-    pkg_cfg.floor_ticks           = floor_ticks_i;
+    pkg_cfg.long_limit              = long_limit_i;
+    pkg_cfg.long_gains.kp           = long_kp_i;
+    pkg_cfg.long_gains.ki           = long_ki_i;
+    pkg_cfg.long_gains.err_shift    = long_shift_i;
+    pkg_cfg.short_limit             = short_limit_i;
+    pkg_cfg.short_gains.kp          = short_kp_i;
+    pkg_cfg.short_gains.ki          = short_ki_i;
+    pkg_cfg.short_gains.err_shift   = short_shift_i;
+    pkg_cfg.ctl_period_m1           = ctl_period_m1_i;
+    pkg_cfg.raise_step              = raise_step_i;
+    pkg_cfg.floor_ticks             = floor_ticks_i;
 
-    pkg_avg.long_power            = long_power_i;
-    pkg_avg.short_power           = short_power_i;
+    pkg_avg.long_power              = long_power_i;
+    pkg_avg.short_power             = short_power_i;
 
     for (int unsigned d = 0; d < NumDomains; d++) begin
       dom_cfg[d].cur_limit           = cur_limit_i[d];

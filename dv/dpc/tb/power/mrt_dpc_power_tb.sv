@@ -70,15 +70,15 @@ module mrt_dpc_power_tb
 
   // Pack the settings
   always_comb begin
-    glb                 = '0;
-    glb.enable          = enable_i;
-    glb.domain_mask     = MaxDomains'(domain_mask_i);
-    glb.tick_div        = 16'd399;
-    time_base.now       = now_i;
-    time_base.us_tick   = us_tick_i;
-    pkg_cfg.peak_power  = peak_power_i;
-    pkg_cfg.long_avg_k  = long_avg_k_i;
-    pkg_cfg.short_avg_k = short_avg_k_i;
+    glb                             = '0;
+    glb.enable                      = enable_i;
+    glb.domain_mask[NumDomains-1:0] = domain_mask_i;
+    glb.tick_div                    = 16'd399;
+    time_base.now                   = now_i;
+    time_base.us_tick               = us_tick_i;
+    pkg_cfg.peak_power              = peak_power_i;
+    pkg_cfg.long_avg_k              = long_avg_k_i;
+    pkg_cfg.short_avg_k             = short_avg_k_i;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       cfg[d].volt_offset   = volt_offset_i[d];
       cfg[d].volt_gain     = volt_gain_i[d];
