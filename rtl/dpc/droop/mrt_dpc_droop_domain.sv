@@ -136,6 +136,9 @@ module mrt_dpc_droop_domain
 
   assign duration = (level_q != '0) ? run_q : dur_q;
 
+  // The record is loaded when an event opens and is not cleared when it
+  // closes, so the close decision, which comes late in the cycle, drives only
+  // the open flag and the request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q       <= 1'b0;
@@ -145,7 +148,7 @@ module mrt_dpc_droop_domain
       run_q        <= '0;
       dur_q        <= '0;
       merge_left_q <= '0;
-    end else if (!active_i || push) begin
+    end else if (!active_i) begin
       open_q       <= 1'b0;
       start_q      <= '0;
       peak_q       <= '0;
@@ -153,27 +156,29 @@ module mrt_dpc_droop_domain
       run_q        <= '0;
       dur_q        <= '0;
       merge_left_q <= '0;
-    end else if (opening) begin
-      open_q  <= 1'b1;
-      start_q <= time_i.now;
-      peak_q  <= level_d;
-      deep_q  <= judge_i.deficit;
-      run_q   <= DurW'(1);
-    end else if (open_q) begin
-      if (level_d > peak_q) begin
-        peak_q <= level_d;
-      end
-      if (counted && (judge_i.deficit > deep_q)) begin
-        deep_q <= judge_i.deficit;
-      end
-      if (run_q != DurMax) begin
-        run_q <= run_q + 1'b1;
-      end
-      if (returning) begin
-        dur_q        <= run_q;
-        merge_left_q <= cfg_i.merge_time - 1'b1;
-      end else if (merging) begin
-        merge_left_q <= merge_left_q - 1'b1;
+    end else begin
+      open_q <= opening || (open_q && !push);
+      if (opening) begin
+        start_q <= time_i.now;
+        peak_q  <= level_d;
+        deep_q  <= judge_i.deficit;
+        run_q   <= DurW'(1);
+      end else if (open_q) begin
+        if (level_d > peak_q) begin
+          peak_q <= level_d;
+        end
+        if (counted && (judge_i.deficit > deep_q)) begin
+          deep_q <= judge_i.deficit;
+        end
+        if (run_q != DurMax) begin
+          run_q <= run_q + 1'b1;
+        end
+        if (returning) begin
+          dur_q        <= run_q;
+          merge_left_q <= cfg_i.merge_time - 1'b1;
+        end else if (merging) begin
+          merge_left_q <= merge_left_q - 1'b1;
+        end
       end
     end
   end
@@ -182,6 +187,8 @@ module mrt_dpc_droop_domain
   logic           log_valid_q;
   dpc_log_entry_t log_entry_q;
 
+  // The entry is taken every cycle, since it is read only in the cycle after
+  // the push.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
@@ -190,15 +197,13 @@ module mrt_dpc_droop_domain
       log_valid_q <= 1'b0;
       log_entry_q <= '0;
     end else begin
-      log_valid_q <= push;
-      if (push) begin
-        log_entry_q.time_stamp <= start_q;
-        log_entry_q.duration   <= duration;
-        log_entry_q.cause      <= CAUSE_DROOP;
-        log_entry_q.domain     <= DomainId;
-        log_entry_q.level      <= peak_q;
-        log_entry_q.deficit    <= deep_q;
-      end
+      log_valid_q            <= push;
+      log_entry_q.time_stamp <= start_q;
+      log_entry_q.duration   <= duration;
+      log_entry_q.cause      <= CAUSE_DROOP;
+      log_entry_q.domain     <= DomainId;
+      log_entry_q.level      <= peak_q;
+      log_entry_q.deficit    <= deep_q;
     end
   end
 
