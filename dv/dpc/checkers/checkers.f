@@ -1,0 +1,12 @@
+// Murter-DPC bound checkers
+
+// Read with -F after rtl/mrt_dpc.f
+
+// Checker modules
+mrt_dpc_droop_chk.sv
+mrt_dpc_sense_chk.sv
+mrt_dpc_throttle_chk.sv
+
+// Binds
++incdir+.
+mrt_dpc_bind.sv

@@ -1,0 +1,5 @@
+// Checker binds
+
+`include "mrt_dpc_droop_bind.svh"
+`include "mrt_dpc_sense_bind.svh"
+`include "mrt_dpc_throttle_bind.svh"
