@@ -136,7 +136,9 @@ starts a blank or when the timer is not 0 in it. At the end of a cycle that
 starts a blank, the timer loads ``blank_time`` - 1. Otherwise it decrements
 while not 0. Blanking therefore covers exactly ``blank_time`` decision cycles,
 starting with the one that holds the reference step, and a further step
-restarts it. A ``blank_time`` of 0 turns blanking off.
+restarts it. Write 0 to ``blank_time`` to turn blanking off. Set
+``blank_step`` above the largest reference change that the regulator makes
+between two samples while it slews, so that only a real step blanks.
 
 Events
 ------
@@ -175,8 +177,8 @@ A trip in cycle m+M+1 opens a new event.
 
 ``droop_regs_open_o[d]`` is 1 from the first cycle in which the level is
 above 0 up to and including the last cycle of the merge time. It is 0 in the
-cycle in which the log request is valid, so a pending detector group can
-apply in that cycle.
+cycle in which the log request is valid, so a detector group that you wrote
+during the event can apply in that cycle.
 
 Log request
 -----------

@@ -21,10 +21,11 @@ conventions hold in the droop detector and throttle arbiter sections.
 
 A domain d is *active* in cycle n when ``regs_all_glb.enable`` is 1 and
 ``regs_all_glb.domain_mask[d]`` is 1 in that cycle. At the end of every cycle
-in which a domain is inactive, every register of that domain in the sense,
-droop and throttle units loads its reset value, with the one exception given
-under Load-line correction. Every setting is read in the cycle in which it is
-used, and the tables below name that cycle.
+in which a domain is inactive, the domain returns to its reset state in the
+sense, droop and throttle units. Only the load-line drop keeps running (see
+Load-line correction). Every setting is read in the cycle in which it is used,
+and the settings tables name that cycle, so you can tell which sample sees a
+change.
 
 Pipeline
 --------
@@ -203,13 +204,12 @@ Sense lost
 ----------
 
 The unit counts the cycles since the last counted sample in a 16-bit counter
-that stops at 65535. With T = ``sense_timeout`` (0 disables the watchdog),
-the lost mark is set at the end of the cycle in which the port register has
+that stops at 65535. With T = ``sense_timeout``, the lost mark is set at the end of the cycle in which the port register has
 held no counted sample for T cycles in a row. In port terms, if a counted
 sample was at the port in cycle c and none is in cycles c+1 to c+T,
 ``health.lost`` is 1 from cycle c+T+2. After the domain becomes active in
 cycle e with no sample, it is 1 from cycle e+T. It stays 1 until the next
-counted sample. For a sample at the port in cycle v, ``health.lost`` is 0 from
+counted sample. Write 0 to ``sense_timeout`` to turn the watchdog off. For a sample at the port in cycle v, ``health.lost`` is 0 from
 cycle v+2, the cycle in which that sample's judge is visible.
 
 A sample at the port in cycle c+T prevents the mark. A sample at the port in
@@ -222,13 +222,14 @@ Sense stuck
 
 A counted sample is on a rail when its code is 0 or 4095. The unit counts the
 counted samples on a rail in a row, in an 8-bit counter that stops at 255 and
-clears on a counted sample off the rails. With K = ``stuck_count`` (0
-disables the check), the stuck mark is set by the counted sample that makes
+clears on a counted sample off the rails. With K = ``stuck_count``, the stuck
+mark is set by the counted sample that makes
 the run K long or longer. For that sample at the port in cycle c,
 ``health.stuck`` is 1 from cycle c+2, the cycle in which its judge is visible,
 so the droop detector never counts it. The mark is cleared by the next
 counted sample off the rails (0 from cycle v+2 for that sample at the port in
-cycle v). Samples at 0 and at 4095 both extend the same run.
+cycle v). Samples at 0 and at 4095 both extend the same run. Write 0 to
+``stuck_count`` to turn the check off.
 
 The two marks are independent. A stuck domain whose samples then stop can be
 lost as well, and a sample at a rail code releases the lost mark but not the
@@ -257,7 +258,8 @@ exactly that cycle and only if the domain is active in it. The entry carries:
      - d
 
 The release of a mark makes no request. While a request is not valid its
-entry is 0.
+entry is 0. If you clear the enable or the domain's mask bit while a mark is
+set, the mark is dropped without a request.
 
 Settings
 --------

@@ -153,9 +153,9 @@ by one in cycle n0+H+P+1, and by one more every P cycles while R stays below
 it. A request that reaches the falling output in a cycle in which a step is
 due stops the step and reloads the hold counter.
 
-The force level is one request among the others. Forcing a level raises the
-output at once. Lowering the force level never lowers the output faster than
-hold and release allow, and a force level of 0 is no request.
+The force level is one request among the others. When you force a level, the
+output rises to it at once. When you lower the force level, the output still
+falls only as hold and release allow, and a force level of 0 is no request.
 
 Boost
 -----
