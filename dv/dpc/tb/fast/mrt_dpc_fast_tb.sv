@@ -165,6 +165,7 @@ module mrt_dpc_fast_tb
   } model_t;
 
   model_t model                 [NumDomains];
+  model_t model_idle;
   bit     model_prochot;
   bit     prochot_seen;
   longint prochot_request_cycle;
@@ -725,6 +726,22 @@ module mrt_dpc_fast_tb
       drive();
       #1;
       compare();
+
+      // Reset in mid-traffic, away from a clock edge
+      if (n == Cycles / 2) begin
+        $display("tb_dpc_fast: reset at cycle %0d", n);
+        rst_n = 1'b0;
+        for (int d = 0; d < NumDomains; d++) model[d] = model_idle;
+        model_prochot = 0;
+        prochot_seen  = 0;
+        #1;
+        compare();
+        repeat (2) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        #1;
+        compare();
+      end
       if (n % 10000 == 9999) $display("tb_dpc_fast: %0d cycles, %0d errors", n + 1, errors);
     end
 
