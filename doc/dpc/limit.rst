@@ -77,8 +77,8 @@ every other update in that cycle. Cleared state is:
 * every integrator at 255 x 2^16 (16,711,680), so a loop starts at no cap,
 * the control tick counter, the floor counters and the floor requests at 0.
 
-A cap that is cleared to 255 by the mask or the enable gives no
-``cap_update_o``. The processor must treat ``cap_value_o`` as a level while
+Reset leaves the unit in the same state. A cap that is cleared to 255 by the
+mask or the enable gives no ``cap_update_o``. The processor must treat ``cap_value_o`` as a level while
 the block is disabled.
 
 Control tick
@@ -101,8 +101,8 @@ before the commit.
 A pass runs from cycle *T* to cycle *T + 2C + 5*. A control tick that falls
 in one of these cycles (a pulse in cycle *A* with *A+1* in that range) is
 skipped. It gives no ``lim_regs_apply_o`` and no pass, but the counter still
-restarts. With ``ctl_period_m1`` of 0 no tick is skipped while ``tick_div`` is
-at least *2N + 9*.
+restarts. If you run with ``ctl_period_m1`` of 0, keep ``tick_div`` at
+*2N + 9* or above and no tick is skipped.
 
 Loops and engine
 ----------------
@@ -151,10 +151,11 @@ shifts are arithmetic and round toward minus infinity. ``o`` is kept as a
 17-bit signed value for anti-windup. A positive error means the average is
 under its limit and pushes the output up.
 
-In cap units, ``kp`` gives kp / 65536 cap codes per unit of the shifted error
-and ``ki`` adds ki / 65536 cap codes per unit of the shifted error at every
-tick. As an example, with ``err_shift`` 8 a package error of 10 W (160,000
-units) gives e = 625, and ``kp`` of 26,843 then moves the output by about 256 codes.
+When you choose the gains, note that ``kp`` gives kp / 65536 cap codes per
+unit of the shifted error, and ``ki`` adds ki / 65536 cap codes per unit of
+the shifted error at every tick. As an example, with ``err_shift`` 8 a package error of 10 W (160,000
+units) gives e = 625, and ``kp`` of 26,843 then moves the output by about 256
+codes.
 
 The averages and the limit are read in cycle *T+1+i*. Because the averages
 change only in the cycle of ``pwr_lim_avg_done_i``, a pass always reads the
@@ -177,8 +178,9 @@ Domain cap
 ~~~~~~~~~~
 
 In cycle *T+C+5*, when every loop is out, each enabled and unmasked domain's
-cap is registered from its previous value ``cap[d]``. ``stale[d]`` here is
-``pwr_lim_meter_i[d].stale`` as it was in cycle *T*.
+cap is registered from its previous value ``cap[d]``. Here and below,
+``stale[d]`` is ``pwr_lim_meter_i[d].stale`` and ``domain_mask[d]``, both as
+they were in cycle *T*.
 
 .. code-block:: text
 
@@ -215,10 +217,10 @@ to 255, has its integrator set so that its output with the same proportional
 term equals the applied value. Note that ``o`` is compared before its clip to
 0 to 255, so a loop that saturates the cap range is pulled back as well.
 
-A loop is held in these cases, with ``stale`` as sampled in cycle *T*:
+A loop is held in these cases:
 
 * loop 2 + *d* while domain *d* is stale,
-* loops 0 and 1 while any enabled and unmasked domain is stale.
+* loops 0 and 1 while ``stale`` is set for any domain.
 
 The outputs of held loops still join the minimum. A domain that goes stale
 during a pass, or whose telemetry returns during one, counts from the next
@@ -234,8 +236,10 @@ stale, its new cap equals ``cap_floor`` and its binding loop's error ``e`` is
 negative. An 8-bit counter per domain counts qualifying passes in a row,
 saturating at 255, and restarts at 0 on a pass that does not qualify.
 
-In the pass in which the counter reaches ``floor_ticks``, ``lim_thr_floor_o[d]``
-rises and the binding loop of that pass is latched. The request falls in the
+In a qualifying pass in which no request is up and the counter, this pass
+included, is at or above ``floor_ticks``, ``lim_thr_floor_o[d]`` rises and the
+binding loop of that pass is latched. The counter goes on counting while the
+request is up. The request falls in the
 first later pass in which the latched loop's ``e`` is positive or the domain
 is stale, and the counter then restarts at 0. An error of 0 keeps the request.
 A ``floor_ticks`` of 0 turns floor detection off for new requests. The request
@@ -253,9 +257,11 @@ mask drops the request without an entry.
 Registers
 ---------
 
-The registers unit gives the addresses. Both groups are shadowed and apply at
-the edge that ends a cycle with ``lim_regs_apply_o`` high. ``dpc_gains_t``
-holds ``kp``, ``ki`` and ``err_shift`` of one loop.
+The registers unit gives the addresses, and its section is the reference for
+the reset values, which are repeated here. Both groups are shadowed. They
+apply at the edge that ends a cycle with ``lim_regs_apply_o`` high, and at
+once while the block is disabled, as the registers section describes.
+``dpc_gains_t`` holds ``kp``, ``ki`` and ``err_shift`` of one loop.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +277,7 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Limit of the long package average, 62.5 uW units.
    * - ``long_gains``
      - 16, 16, 5
-     - 0, 0, 0
+     - 256, 16, 8
      - Gains of the long package loop.
    * - ``short_limit``
      - 26
@@ -279,7 +285,7 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Limit of the short package average, 62.5 uW units.
    * - ``short_gains``
      - 16, 16, 5
-     - 0, 0, 0
+     - 256, 16, 8
      - Gains of the short package loop.
    * - ``ctl_period_m1``
      - 10
@@ -308,7 +314,7 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Limit of the domain's current average, 0.125 A units.
    * - ``cur_gains``
      - 16, 16, 5
-     - 0, 0, 0
+     - 256, 16, 0
      - Gains of the domain's current loop.
    * - ``sw_max``
      - 8
@@ -316,13 +322,13 @@ holds ``kp``, ``ki`` and ``err_shift`` of one loop.
      - Software maximum of the cap.
    * - ``failsafe_cap``
      - 8
-     - 255
+     - 128
      - Cap bound while the domain's telemetry is stale.
    * - ``cap_floor``
      - 8
-     - 0
+     - 16
      - Lowest cap.
 
-With every gain at 0 the loops output 255, so the reset values give no cap.
-The read-only results are each domain's cap and floor request. They read 255
+At the reset limits no error is negative, so the loops output 255 and the
+reset values give no cap while telemetry is fresh. The read-only results are each domain's cap and floor request. They read 255
 and 0 after reset and while the block is disabled.

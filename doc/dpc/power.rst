@@ -80,7 +80,7 @@ flops that belong to domain *d* are cleared in the same way. Cleared means 0
 for every value and flag, including the energy counter, the averages and their
 copies. A masked domain adds 0 to the package power, and its meter output and
 current average read 0. The clear takes priority over every other update in
-the same cycle.
+the same cycle. Reset leaves the unit in the same cleared state.
 
 Sample pipeline
 ---------------
@@ -128,7 +128,8 @@ gain:
 The offset is 10-bit signed and the gain 12-bit unsigned with 11 fraction
 bits, so a gain of 2048 is 1.0. The shift is arithmetic and truncates toward
 minus infinity, and a negative result clamps to 0. The sum and the product
-form stage 2, the shift and the clamp stage 3.
+form stage 2 in cycle *s+1*, with the offset and gain of that cycle, and the
+shift and the clamp form stage 3.
 
 Power and package sum
 ~~~~~~~~~~~~~~~~~~~~~
@@ -188,9 +189,9 @@ Seen from the ports, a domain whose last valid sample was in cycle *s* goes
 stale in cycle *s+T+4* when cycles *s+1* to *s+T* carry no valid sample. A
 valid sample in cycle *s+T*, the cycle in which the timeout would expire,
 keeps the domain from going stale. After an enable or an unmask the pipeline
-starts empty and the counter at 0, so the first expiry is in cycle *e+T*,
-where *e* is the first enabled cycle, unless a valid sample in cycles *e* to
-*e+T-4* reaches stage 3 first.
+starts empty and the counter at 0, so the domain first goes stale in cycle
+*e+T*, where *e* is the first enabled cycle, unless a valid sample in cycles
+*e* to *e+T-4* reaches stage 3 first.
 
 While a domain is stale the package sum uses its ``stale_power``, its current
 average is held, and it shows no current trip. The limiter, the sense unit and
@@ -206,9 +207,10 @@ update is running. The edge that ends cycle *t* takes a snapshot of:
 * each domain's ``meter.current`` and ``meter.stale`` visible in cycle *t*,
 * ``long_avg_k``, ``short_avg_k`` and each domain's ``cur_avg_k`` of cycle *t*.
 
-A sample whose power first shows in the package power in cycle *t+1* or later
-(a sample at the ports in cycle *t-4* or later) waits for the next tick. A
-domain that goes stale during the update is still updated from its snapshot.
+A sample at the ports in cycle *t-5* or earlier is in the package power that
+the update adds, and one in cycle *t-3* or earlier is in the current snapshot.
+Later samples wait for the next tick. A domain that goes stale during the
+update is still updated from its snapshot.
 
 Arithmetic
 ~~~~~~~~~~
@@ -258,7 +260,8 @@ operands with the carry or borrow registered between halves:
      - High half of the sum, reading bits 63:32, written at the edge that ends
        the cycle.
 
-The energy job has 0 in place of the subtracted average and a shift of 0. A
+The energy job takes *P* in place of ``x << 20``, 0 in place of the
+subtracted average and a shift of 0, so its sum is ``energy + P``. A
 live value changes between these reads only when it is cleared by the enable
 or the domain mask, and then each stage uses what it reads. The live values
 are internal, so only the copies are seen:
@@ -283,9 +286,9 @@ are internal, so only the copies are seen:
 The copies are the energy, the package power *P* of the update, the integer
 parts of both package averages and every domain's current average. All of
 them are written at the one edge that ends cycle *t+N+7*. A tick in cycles
-*t+1* to *t+N+7* is ignored and adds nothing to the energy, so software that
-needs an exact energy must keep ``tick_div`` at ``NumDomains + 7`` or above.
-The reset value of ``tick_div`` is far above that.
+*t+1* to *t+N+7* is ignored and adds nothing to the energy. If you need an
+exact energy, keep ``tick_div`` at ``NumDomains + 7`` or above. The reset
+value of ``tick_div`` is far above that.
 
 Reads during an update
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -329,7 +332,8 @@ the first rise after it gives a request as usual.
 Registers
 ---------
 
-The registers unit gives the addresses. The fields below are the members of
+The registers unit gives the addresses, and its section is the reference for
+the reset values, which are repeated here. The fields below are the members of
 ``dpc_pwr_cfg_t`` (one per domain) and ``dpc_pkg_cfg_t``. They act at once,
 from the cycle after they are written.
 
@@ -363,7 +367,7 @@ from the cycle after they are written.
      - Current trip when the corrected current is above it.
    * - ``telem_timeout``
      - 16
-     - 0
+     - 400
      - Cycles without telemetry before the domain goes stale, 0 is off.
    * - ``stale_power``
      - 24
@@ -371,7 +375,7 @@ from the cycle after they are written.
      - Power term of a stale domain in the package sum, 62.5 uW units.
    * - ``cur_avg_k``
      - 5
-     - 8
+     - 10
      - Shift of the domain's current average.
    * - ``peak_power``
      - 26
@@ -379,7 +383,7 @@ from the cycle after they are written.
      - Package trip when the package power is above it.
    * - ``long_avg_k``
      - 5
-     - 16
+     - 14
      - Shift of the long package average.
    * - ``short_avg_k``
      - 5
