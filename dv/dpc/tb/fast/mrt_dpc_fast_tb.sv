@@ -632,6 +632,7 @@ module mrt_dpc_fast_tb
       int unsigned flip = pick(NumDomains);
       glb.domain_mask[flip] = !glb.domain_mask[flip];
     end
+    if (chance(300)) glb.domain_mask = '1;
     if (chance(200)) glb.prochot_min = CycleW'(pick(4) == 0 ? 0 : pick(50));
     pkg_trip = chance(3) ? pkg_trip : (pick(500) < 3);
     for (int d = 0; d < NumDomains; d++) begin
