@@ -233,7 +233,8 @@ cycle v). Samples at 0 and at 4095 both extend the same run. Write 0 to
 
 The two marks are independent. A stuck domain whose samples then stop can be
 lost as well, and a sample at a rail code releases the lost mark but not the
-stuck mark.
+stuck mark. The lost mark rises only in a cycle without a counted sample and
+the stuck mark only with one, so the two never rise in the same cycle.
 
 Log requests
 ------------
