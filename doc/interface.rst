@@ -12,6 +12,9 @@ against a reference counter, and a ninth line, the replica, tracks drift in
 the background. The fault manager logs every cause, decides retries and
 fallbacks, and runs the rail's protection.
 
+The droop and power controller, a block of its own in the same repository,
+is specified in the Murter-DPC interface specification.
+
 This document gives what is seen at the ports and registers. A transaction
 model written from it predicts every trigger, every pulse and every cause
 code. Throughout, *edge n* is a rising edge of ``clk_i``, a value *registered
