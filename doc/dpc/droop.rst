@@ -248,27 +248,24 @@ Settings
 --------
 
 The detector reads these fields of its domain's detector group in the
-decision cycle. The other fields are read by the sense unit.
+decision cycle. The other fields are read by the sense unit. The register map
+gives their addresses and reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 10 62
+   :widths: 18 10 62
 
    * - Field
      - Type
-     - Reset
      - Meaning
    * - ``filter_m1[0..2]``
      - u4
-     - 0, 0, 0
      - Counted samples to trip or release, less one
    * - ``blank_time``
      - u16
-     - 400
      - Decision cycles blanked by a reference step, 0 off
    * - ``merge_time``
      - u16
-     - 400
      - Cycles after the level returns to 0 in which a trip extends the event
 
 Reset and enable

@@ -258,75 +258,61 @@ Registers
 ---------
 
 The registers unit gives the addresses, and its section is the reference for
-the reset values, which are repeated here. Both groups are shadowed. They
+the reset values. Both groups are shadowed. They
 apply at the edge that ends a cycle with ``lim_regs_apply_o`` high, and at
 once while the block is disabled, as the registers section describes.
 ``dpc_gains_t`` holds ``kp``, ``ki`` and ``err_shift`` of one loop.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 12 54
+   :widths: 24 10 54
 
    * - Field (``dpc_lim_pkg_cfg_t``)
      - Width
-     - Reset
      - Meaning
    * - ``long_limit``
      - 26
-     - 67,108,863
      - Limit of the long package average, 62.5 uW units.
    * - ``long_gains``
      - 16, 16, 5
-     - 256, 16, 8
      - Gains of the long package loop.
    * - ``short_limit``
      - 26
-     - 67,108,863
      - Limit of the short package average, 62.5 uW units.
    * - ``short_gains``
      - 16, 16, 5
-     - 256, 16, 8
      - Gains of the short package loop.
    * - ``ctl_period_m1``
      - 10
-     - 9
      - Control tick period less one, in average updates.
    * - ``raise_step``
      - 8
-     - 4
      - Largest rise of a cap per control tick.
    * - ``floor_ticks``
      - 8
-     - 16
      - Qualifying passes before a floor request, 0 is off.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 12 54
+   :widths: 24 10 54
 
    * - Field (``dpc_lim_dom_cfg_t``)
      - Width
-     - Reset
      - Meaning
    * - ``cur_limit``
      - 12
-     - 4095
      - Limit of the domain's current average, 0.125 A units.
    * - ``cur_gains``
      - 16, 16, 5
-     - 256, 16, 0
      - Gains of the domain's current loop.
    * - ``sw_max``
      - 8
-     - 255
      - Software maximum of the cap.
    * - ``failsafe_cap``
      - 8
-     - 128
      - Cap bound while the domain's telemetry is stale.
    * - ``cap_floor``
      - 8
-     - 16
      - Lowest cap.
 
 At the reset limits no error is negative, so the loops output 255 and the

@@ -333,61 +333,49 @@ Registers
 ---------
 
 The registers unit gives the addresses, and its section is the reference for
-the reset values, which are repeated here. The fields below are the members of
+the reset values. The fields below are the members of
 ``dpc_pwr_cfg_t`` (one per domain) and ``dpc_pkg_cfg_t``. They act at once,
 from the cycle after they are written.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 56
+   :widths: 22 10 56
 
    * - Field
      - Width
-     - Reset
      - Meaning
    * - ``volt_offset``
      - 10 s
-     - 0
      - Added to the raw voltage code before the gain.
    * - ``volt_gain``
      - 12
-     - 2048
      - Voltage gain, 2048 is 1.0.
    * - ``cur_offset``
      - 10 s
-     - 0
      - Added to the raw current code before the gain.
    * - ``cur_gain``
      - 12
-     - 2048
      - Current gain, 2048 is 1.0.
    * - ``peak_current``
      - 12
-     - 4095
      - Current trip when the corrected current is above it.
    * - ``telem_timeout``
      - 16
-     - 400
      - Cycles without telemetry before the domain goes stale, 0 is off.
    * - ``stale_power``
      - 24
-     - 0
      - Power term of a stale domain in the package sum, 62.5 uW units.
    * - ``cur_avg_k``
      - 5
-     - 10
      - Shift of the domain's current average.
    * - ``peak_power``
      - 26
-     - 67,108,863
      - Package trip when the package power is above it.
    * - ``long_avg_k``
      - 5
-     - 14
      - Shift of the long package average.
    * - ``short_avg_k``
      - 5
-     - 10
      - Shift of the short package average.
 
 The read-only results are the meter fields of each domain (``volt``,

@@ -267,85 +267,71 @@ Settings
 
 The detector group (``dpc_det_cfg_t``, one per domain) is a shadow group that
 applies while the domain has no open droop event, or at once with a forced
-commit. The sense unit reads these fields. Levels use index l-1.
+commit. The sense unit reads these fields. Levels use index l-1. The register map
+gives their addresses and reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 8 12 52
+   :widths: 18 10 12 52
 
    * - Field
      - Type
-     - Reset
      - Read in
      - Meaning
    * - ``rll``
      - u12
-     - 0
      - c-1
      - Load-line resistance, 256 per mOhm
    * - ``stale_current``
      - u12
-     - 0
      - c-1
      - Current for the drop while the telemetry is stale, 0.125 A per LSB
    * - ``ref_sel_reg``
      - 1
-     - 0
      - c
      - 1 selects ``ref_override`` instead of ``vr_ref_i``
    * - ``ref_override``
      - u12
-     - 1600
      - c
      - Reference used when ``ref_sel_reg`` is 1, 0.5 mV per LSB
    * - ``offset``
      - s10
-     - 0
      - c
      - Added to every sample before the deficit, 0.5 mV per LSB
    * - ``threshold[0..2]``
      - u12
-     - 40, 80, 160
      - c+1
      - Trip threshold of levels 1 to 3, deficit codes
    * - ``hysteresis[0..2]``
      - u8
-     - 8, 8, 8
      - c+1
      - Release margin below the threshold, deficit codes
    * - ``slope_en``
      - 1
-     - 0
      - c+1
      - Enables the slope trip
    * - ``slope_span``
      - ``dpc_span_e``
-     - ``SPAN_4``
      - c+1
      - Span of the fall in counted samples
    * - ``slope_threshold``
      - u12
-     - 40
      - c+1
      - Fall that trips, codes
    * - ``slope_floor``
      - s14
-     - 0
      - c+1
      - The deficit must be above this for a slope trip
    * - ``blank_step``
      - u12
-     - 8
      - c+1
      - Reference change that is a step, codes
    * - ``sense_timeout``
      - u16
-     - 400
      - c+1
      - Cycles without a counted sample that mark the sense lost, 0 off
    * - ``stuck_count``
      - u8
-     - 16
      - c+1
      - Rail samples in a row that mark the sense stuck, 0 off
 

@@ -186,78 +186,64 @@ Settings
 
 The throttle group (``dpc_thr_cfg_t``, one per domain) is a shadow group that
 applies in a cycle in which ``thr_regs_level_o[d]`` is 0, or at once with a
-forced commit. Every field is read in the decision cycle.
+forced commit. Every field is read in the decision cycle. The register map
+gives their addresses and reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 14 54
+   :widths: 22 10 54
 
    * - Field
      - Type
-     - Reset
      - Meaning
    * - ``action[0..2].level``
      - u2
-     - 1, 2, 3
      - Throttle level of detector levels 1 to 3
    * - ``action[0..2].boost``
      - 1
-     - 0, 1, 1
      - Boost request of detector levels 1 to 3
    * - ``action[0..2].prochot``
      - 1
-     - 0, 0, 1
      - PROCHOT request of detector levels 1 to 3
    * - ``blind_level``
      - u2
-     - 2
      - Request while the sense is lost or stuck
    * - ``stale_level``
      - u2
-     - 1
      - Request while the telemetry is stale
    * - ``pkg_trip_level``
      - u2
-     - 2
      - Request on the package peak-power trip
    * - ``pkg_trip_prochot``
-     - 1
      - 1
      - PROCHOT on the package peak-power trip
    * - ``cur_trip_level``
      - u2
-     - 2
      - Request on the domain peak-current trip
    * - ``cur_trip_prochot``
-     - 1
      - 1
      - PROCHOT on the domain peak-current trip
    * - ``hold_time``
      - u16
-     - 400
      - Cycles the output holds after the request last reached it
    * - ``release_time``
      - u16
-     - 400
      - Cycles per one-level fall, 0 acts as 1
 
 Two settings outside the group act directly:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 10 50
+   :widths: 30 10 50
 
    * - Field
      - Type
-     - Reset
      - Meaning
    * - ``regs_thr_force_i[d]`` (force level)
      - u2
-     - 0
      - Software request of the domain
    * - ``prochot_min`` (global group)
      - u16
-     - 400
      - Minimum PROCHOT assertion, cycles, 0 acts as 1
 
 Reset and enable
