@@ -51,8 +51,7 @@ A transfer whose setup cycle falls before cycle 0 is not decoded, because no
 port accepts a transfer while the logic behind it is in reset. The slave then
 treats its first access cycle out of reset as an access without a setup cycle.
 ``apb_pready_o`` and ``apb_pslverr_o`` are high in the next cycle, the read
-data is 0, and a write has no effect. The same holds for any access cycle that
-follows no setup cycle.
+data is 0, and a write has no effect.
 
 The throttle, cap, boost, PROCHOT and interrupt outputs stay idle until you
 set CTRL.ENABLE. You can program every setting, commit the shadow groups and
