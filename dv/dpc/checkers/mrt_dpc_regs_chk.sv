@@ -82,15 +82,28 @@ module mrt_dpc_regs_chk
     end
   end
 
-  // Outputs in reset, checked without a clock
-  always_comb begin
-    if (!rst_ni) begin
-      a_reset_quiet :
-      assert (!apb_pready_o && !apb_pslverr_o && apb_prdata_o == '0 && !irq_o &&
-              regs_droop_close_o == '0 && !regs_log_pop_o)
-      else $error("APB response, interrupt or command active in reset");
+  // Count clock edges in reset
+  // The check waits for one edge in reset, because the flops take an
+  // asynchronous reset only after the evaluation in which the reset falls, and
+  // from a random start they take it at the first edge.
+  logic [1:0] chk_reset_edges_q;
+
+  initial chk_reset_edges_q = '0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      chk_reset_edges_q <= '0;
+    end else if (chk_reset_edges_q != 2'd3) begin
+      chk_reset_edges_q <= chk_reset_edges_q + 2'd1;
     end
   end
+
+  // Outputs in reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i) (!rst_ni && chk_reset_edges_q != '0) |->
+      (!apb_pready_o && !apb_pslverr_o && apb_prdata_o == '0 && !irq_o &&
+       regs_droop_close_o == '0 && !regs_log_pop_o))
+  else $error("APB response, interrupt or command active in reset");
 
   default clocking @(posedge clk_i);
   endclocking
