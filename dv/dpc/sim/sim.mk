@@ -1,0 +1,116 @@
+# mrt_dpc_sim build
+#
+# make -f dv/dpc/sim/sim.mk        harness with both builds of the RTL (build/dpc_sim/mrt_dpc_sim)
+# make -f dv/dpc/sim/sim.mk nortl  harness alone, for the plant's self-test
+#
+# The RTL comes from $(MRT_RTL_ROOT)/mrt_dpc.f and everything built goes below
+# $(MRT_BUILD_ROOT)/dpc_sim. The reference model is built by its own makefile
+# into $(MRT_BUILD_ROOT)/dpc_model.
+
+SIM_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ROOT := $(abspath $(SIM_DIR)/../../..)
+MRT_RTL_ROOT ?= $(ROOT)/rtl
+MRT_BUILD_ROOT ?= $(ROOT)/build
+BUILD := $(MRT_BUILD_ROOT)/dpc_sim
+
+VERILATOR ?= verilator
+CXX ?= g++
+AR ?= ar
+JOBS ?= 2
+TRACE ?= 1
+COVERAGE ?= $(if $(filter 1,$(MRT_COVERAGE)),1,0)
+CHECKERS ?= 1
+
+RTL_LIST := $(MRT_RTL_ROOT)/mrt_dpc.f
+REGS_CSV ?= $(ROOT)/sw/mrt_dpc_regs.csv
+REGS_TABLE := $(BUILD)/dpc_regs_table.inc
+CHECKERS_DIR := $(ROOT)/dv/dpc/checkers
+CHECKERS_LIST := $(CHECKERS_DIR)/checkers.f
+
+# Reference model, from its own makefile
+MODEL_DIR ?= $(ROOT)/dv/dpc/model
+MODEL_LIB ?= $(MRT_BUILD_ROOT)/dpc_model/libdpc_model.a
+MODEL ?= $(if $(wildcard $(MODEL_DIR)/dpc_model.h),1,0)
+
+# Bound checkers only when every file their list names is there
+CHECKER_NAMES := $(filter-out +% -%,$(shell sed -e 's|//.*||' $(CHECKERS_LIST) 2>/dev/null))
+CHECKERS_MISSING := $(filter-out $(wildcard $(addprefix $(CHECKERS_DIR)/,$(CHECKER_NAMES))),$(addprefix $(CHECKERS_DIR)/,$(CHECKER_NAMES)))
+USE_CHECKERS := $(if $(and $(filter 1,$(CHECKERS)),$(wildcard $(CHECKERS_LIST)),$(if $(CHECKERS_MISSING),,1)),1,0)
+
+SIM_BIN := $(BUILD)/mrt_dpc_sim
+NORTL_BIN := $(BUILD)/mrt_dpc_sim_nortl
+DOMAIN_BUILDS := 4 1
+
+CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
+  main.cpp options.cpp plant.cpp apb_master.cpp reg_map.cpp report.cpp bench.cpp scenario.cpp \
+  command_droop.cpp command_cap.cpp command_fault.cpp command_regs.cpp command_random.cpp selftest.cpp)
+HEADERS := $(wildcard $(SIM_DIR)/*.h)
+MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp,$(SIM_DIR)/model_none.cpp)
+MODEL_LINK := $(if $(filter 1,$(MODEL)),$(MODEL_LIB))
+RTL_FILES := $(shell find $(MRT_RTL_ROOT) -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
+CHECKER_FILES := $(shell find $(CHECKERS_DIR) -type f 2>/dev/null)
+
+VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+OPT := -O2
+CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(MODEL_DIR) -I$(BUILD)
+VL_DEFINES := -DVM_TRACE=$(TRACE) -DVM_COVERAGE=$(COVERAGE) -DMRT_CHECKERS=$(USE_CHECKERS)
+VL_INCLUDES := -I$(VERILATOR_ROOT)/include -I$(VERILATOR_ROOT)/include/vltstd
+
+# Each domain count is verilated under its own class prefix, so that one
+# binary holds both builds and --domains picks one at run time
+VERILATOR_FLAGS := --cc --build -j $(JOBS) --top-module mrt_dpc_top \
+  --x-assign unique --x-initial unique --assert -Wno-fatal \
+  $(if $(filter 1,$(TRACE)),--trace) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+  -CFLAGS "-std=c++17"
+
+.PHONY: all nortl selftest clean-dpc-sim
+
+all: $(SIM_BIN)
+
+# One verilated library per domain count
+define domain_build
+$(BUILD)/obj$(1)/Vdpc$(1)__ALL.a: $(RTL_FILES) $(CHECKER_FILES) $(SIM_DIR)/sim.mk
+	@test -f $(RTL_LIST) || { echo "sim.mk: $(RTL_LIST) is missing"; exit 1; }
+	@mkdir -p $(BUILD)/obj$(1)
+	@echo "sim.mk: verilating mrt_dpc_top with NumDomains $(1) (checkers $(USE_CHECKERS), coverage $(COVERAGE))"
+	$(if $(filter 1,$(CHECKERS)),$(if $(filter 0,$(USE_CHECKERS)),@echo "sim.mk: checkers left out: $(if $(wildcard $(CHECKERS_LIST)),files missing: $(CHECKERS_MISSING),no $(CHECKERS_LIST))"))
+	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) --prefix Vdpc$(1) -GNumDomains=$(1) -Mdir $(BUILD)/obj$(1) \
+	  -F $(RTL_LIST) $(if $(filter 1,$(USE_CHECKERS)),-F $(CHECKERS_LIST))
+
+$(BUILD)/dut_d$(1).o: $(SIM_DIR)/dut_verilated.cpp $(HEADERS) $(BUILD)/obj$(1)/Vdpc$(1)__ALL.a
+	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) $(VL_INCLUDES) -I$(BUILD)/obj$(1) \
+	  -DDPC_DOMAINS=$(1) -DDPC_TOP_HEADER='"Vdpc$(1).h"' -DDPC_TOP_CLASS=Vdpc$(1) -c -o $$@ $$<
+endef
+$(foreach count,$(DOMAIN_BUILDS),$(eval $(call domain_build,$(count))))
+
+DOMAIN_OBJECTS := $(foreach count,$(DOMAIN_BUILDS),$(BUILD)/dut_d$(count).o)
+DOMAIN_LIBS := $(foreach count,$(DOMAIN_BUILDS),$(BUILD)/obj$(count)/Vdpc$(count)__ALL.a)
+
+# Register field table, taken from the register header's source
+$(REGS_TABLE): $(REGS_CSV) $(SIM_DIR)/sim.mk
+	@test -f $(REGS_CSV) || { echo "sim.mk: $(REGS_CSV) is missing"; exit 1; }
+	@mkdir -p $(BUILD)
+	sed -e 's/\\/\\\\/g; s/"/\\"/g; s/.*/"&\\n"/' $(REGS_CSV) > $@
+
+# Verilator's runtime is compiled into each folder; link it once
+$(SIM_BIN): $(REGS_TABLE) $(CORE_SOURCES) $(HEADERS) $(MODEL_SOURCES) $(SIM_DIR)/dut_select.cpp $(DOMAIN_OBJECTS) $(MODEL_LINK)
+	@echo "sim.mk: linking mrt_dpc_sim (model $(MODEL))"
+	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) -o $@ $(CORE_SOURCES) $(MODEL_SOURCES) $(SIM_DIR)/dut_select.cpp \
+	  $(DOMAIN_OBJECTS) $(DOMAIN_LIBS) $(BUILD)/obj4/libverilated.a $(MODEL_LINK) -lpthread -latomic -lz
+
+$(MODEL_LIB): $(wildcard $(MODEL_DIR)/*.h $(MODEL_DIR)/*.cpp $(MODEL_DIR)/Makefile)
+	cd $(ROOT) && $(MAKE) -f $(MODEL_DIR)/Makefile
+
+nortl: $(NORTL_BIN)
+
+$(NORTL_BIN): $(REGS_TABLE) $(CORE_SOURCES) $(HEADERS) $(SIM_DIR)/dut_none.cpp $(SIM_DIR)/model_none.cpp $(SIM_DIR)/sim.mk
+	@mkdir -p $(BUILD)
+	@echo "sim.mk: building the harness without RTL"
+	$(CXX) $(OPT) $(CXX_FLAGS) -o $@ $(CORE_SOURCES) $(SIM_DIR)/dut_none.cpp $(SIM_DIR)/model_none.cpp
+
+selftest: $(NORTL_BIN)
+	$(NORTL_BIN) selftest
+
+clean-dpc-sim:
+	rm -rf $(BUILD)
