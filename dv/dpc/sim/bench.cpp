@@ -177,7 +177,9 @@ void Bench::cycle() {
   view.inputs = &inputs_;
   view.outputs = &outputs_;
   view.expected = model_ ? &model_->outputs() : nullptr;
-  for (auto& monitor : monitors_) monitor(view);
+  for (auto& monitor : monitors_) {
+    if (monitor) monitor(view);
+  }
 }
 
 void Bench::compare(const char* phase) {

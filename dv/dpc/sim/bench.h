@@ -83,7 +83,11 @@ class Bench {
 
   // Input hook, called after the plant and the APB master have driven
   void set_input_hook(std::function<void(uint64_t edge, DutInputs&)> hook) { input_hook_ = std::move(hook); }
-  void add_monitor(std::function<void(const EdgeView&)> monitor) { monitors_.push_back(std::move(monitor)); }
+  size_t add_monitor(std::function<void(const EdgeView&)> monitor) {
+    monitors_.push_back(std::move(monitor));
+    return monitors_.size() - 1;
+  }
+  void remove_monitor(size_t index) { monitors_[index] = nullptr; }
 
   // Reference model and its score
   ReferenceModel* model() { return model_.get(); }

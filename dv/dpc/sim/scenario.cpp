@@ -2,6 +2,7 @@
 
 #include "scenario.h"
 
+#include <cstdlib>
 #include <iostream>
 
 namespace dpc::sim {
@@ -13,6 +14,18 @@ constexpr uint64_t kApplyPollEdges = 4;
 }  // namespace
 
 std::string hex(uint64_t value) { return format("0x%llx", static_cast<unsigned long long>(value)); }
+
+uint32_t rll_code(double ohms) { return static_cast<uint32_t>(ohms * 1e3 * 256.0 + 0.5); }
+
+uint64_t parse_cycles(const std::string& text) {
+  if (!text.empty() && text.back() == 'c') {
+    char* end = nullptr;
+    const unsigned long long value = std::strtoull(text.c_str(), &end, 0);
+    if (text.size() < 2 || *end != 'c') throw std::runtime_error("bad cycle count '" + text + "'");
+    return value;
+  }
+  return Bench::edges_of(parse_time(text));
+}
 
 Scenario::Scenario(const Options& options, Report& report) : options_(options), report_(report) {
   report_.note("build: " + dut_build_info());
@@ -136,6 +149,39 @@ void Scenario::apply_option_settings() {
   flush();
 }
 
+void Scenario::configure_defaults() {
+  const uint32_t thresholds[3] = {40, 80, 120};
+  for (int domain = 0; domain < domains(); ++domain) {
+    for (int level = 0; level < 3; ++level) {
+      const std::string name = "DET_LEVEL" + std::to_string(level + 1);
+      set(name, domain, "THRESHOLD", thresholds[level]);
+      set(name, domain, "FILTER_M1", 0);
+      set(name, domain, "HYSTERESIS", 10);
+    }
+    set("DET_SLOPE", domain, "EN", 0);
+    set("DET_BLANK", domain, "STEP", 20);
+    set("DET_BLANK", domain, "TIME", 400);
+    set("DET_TIMING", domain, "MERGE_TIME", 400);
+    set("DET_TIMING", domain, "SENSE_TIMEOUT", 400);
+    set("DET_REF", domain, "SEL_REG", 0);
+    set("DET_LOAD_LINE", domain, "OFFSET", 0);
+    set("DET_LOAD_LINE", domain, "RLL", rll_code(options_.r_ll));
+    set("DET_STALE", domain, "CURRENT", 480);
+    set("DET_STALE", domain, "STUCK_COUNT", 64);
+    set("THR_TIMING", domain, "HOLD", 400);
+    set("THR_TIMING", domain, "RELEASE", 200);
+    set("PWR_CTRL", domain, "TELEM_TIMEOUT", 400);
+    set("PWR_CTRL", domain, "CUR_AVG_K", 6);
+    set("LIM_CAPS", domain, "SW_MAX", 255);
+    set("LIM_CAPS", domain, "FAILSAFE", 128);
+    set("LIM_CAPS", domain, "FLOOR", 16);
+  }
+  set("TICK", 0, "DIV", 399);
+  set("PKG_AVG_K", 0, "LONG_K", 6);
+  set("PKG_AVG_K", 0, "SHORT_K", 3);
+  flush();
+}
+
 void Scenario::commit_all() {
   const uint32_t mask = domain_mask();
   write("COMMIT", 0, mask | (mask << 8) | (mask << 16) | (1u << 24));
@@ -178,14 +224,18 @@ uint64_t Scenario::read_energy() {
 }
 
 int Scenario::finish() {
+  finish_checks();
+  return report_.finish();
+}
+
+void Scenario::finish_checks(const std::string& tag) {
   if (bench_) {
-    report_.check("bench register accesses", access_misses_.empty(),
+    report_.check("bench register accesses" + tag, access_misses_.empty(),
                   format("%llu accesses, %zu refused or timed out", static_cast<unsigned long long>(accesses_),
                          access_misses_.size()),
                   access_misses_);
-    bench_->report_model();
+    bench_->report_model("reference model" + tag);
   }
-  return report_.finish();
 }
 
 }  // namespace dpc::sim

@@ -49,6 +49,10 @@ class Scenario {
   // --set options on top of the command's own settings
   void apply_option_settings();
 
+  // Bench settings of every domain: the plant's load line, levels at 20, 40
+  // and 60 mV, telemetry timeouts of 1 us, and no limit that binds
+  void configure_defaults();
+
   // Commit every group of every domain, then enable with every domain unmasked
   void commit_all();
   void enable(bool on = true);
@@ -71,7 +75,8 @@ class Scenario {
   // Energy through ENERGY_LO then ENERGY_HI
   uint64_t read_energy();
 
-  // Closing checks (bench accesses, model score) and the verdict
+  // Closing checks (bench accesses, model score), then the verdict
+  void finish_checks(const std::string& tag = "");
   int finish();
 
  private:
@@ -88,5 +93,11 @@ class Scenario {
 };
 
 std::string hex(uint64_t value);
+
+// Load-line setting of a resistance in ohms, 256 per mOhm
+uint32_t rll_code(double ohms);
+
+// Cycles as "123c", else a time
+uint64_t parse_cycles(const std::string& text);
 
 }  // namespace dpc::sim

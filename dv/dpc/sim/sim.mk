@@ -42,7 +42,7 @@ NORTL_BIN := $(BUILD)/mrt_dpc_sim_nortl
 DOMAIN_BUILDS := 4 1
 
 CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
-  main.cpp options.cpp plant.cpp apb_master.cpp reg_map.cpp report.cpp bench.cpp scenario.cpp \
+  main.cpp options.cpp plant.cpp apb_master.cpp reg_map.cpp report.cpp bench.cpp scenario.cpp stimulus.cpp \
   command_droop.cpp command_cap.cpp command_fault.cpp command_regs.cpp command_random.cpp selftest.cpp)
 HEADERS := $(wildcard $(SIM_DIR)/*.h)
 MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp,$(SIM_DIR)/model_none.cpp)
@@ -54,7 +54,7 @@ VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 OPT := -O2
 CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(MODEL_DIR) -I$(BUILD)
 VL_DEFINES := -DVM_TRACE=$(TRACE) -DVM_COVERAGE=$(COVERAGE) -DMRT_CHECKERS=$(USE_CHECKERS)
-VL_INCLUDES := -I$(VERILATOR_ROOT)/include -I$(VERILATOR_ROOT)/include/vltstd
+VL_INCLUDES := -isystem $(VERILATOR_ROOT)/include -isystem $(VERILATOR_ROOT)/include/vltstd
 
 # Each domain count is verilated under its own class prefix, so that one
 # binary holds both builds and --domains picks one at run time
@@ -79,7 +79,7 @@ $(BUILD)/obj$(1)/Vdpc$(1)__ALL.a: $(RTL_FILES) $(CHECKER_FILES) $(SIM_DIR)/sim.m
 	  -F $(RTL_LIST) $(if $(filter 1,$(USE_CHECKERS)),-F $(CHECKERS_LIST))
 
 $(BUILD)/dut_d$(1).o: $(SIM_DIR)/dut_verilated.cpp $(HEADERS) $(BUILD)/obj$(1)/Vdpc$(1)__ALL.a
-	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) $(VL_INCLUDES) -I$(BUILD)/obj$(1) \
+	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) $(VL_INCLUDES) -isystem $(BUILD)/obj$(1) \
 	  -DDPC_DOMAINS=$(1) -DDPC_TOP_HEADER='"Vdpc$(1).h"' -DDPC_TOP_CLASS=Vdpc$(1) -c -o $$@ $$<
 endef
 $(foreach count,$(DOMAIN_BUILDS),$(eval $(call domain_build,$(count))))
