@@ -72,7 +72,10 @@ void Bench::assert_reset() {
   inputs_.penable = false;
   if (model_) model_->async_reset();
   dut_->eval(inputs_, outputs_, edge_ * kClockPeriodPs + kHalfPeriodPs);
-  compare("reset");
+
+  // The first fall of rst_ni finds the synchronized reset already low from
+  // the initial state, so the design takes its reset at the first clock edge
+  if (edge_ > 0) compare("reset");
 }
 
 void Bench::release_reset(const ApbTransfer* first_access, int first_drives) {
@@ -130,7 +133,9 @@ void Bench::cycle() {
   // Falling edge: step the plant on the outputs of the last edge and drive every input
   for (int domain = 0; domain < domains_; ++domain) {
     DomainPlant& plant = *plants_[domain];
-    if (ref_target_[domain] != plant.reference_code() && ++ref_count_[domain] >= ref_slew_edges_[domain]) {
+    if (ref_target_[domain] != plant.reference_code() && ref_slew_edges_[domain] == 0) {
+      plant.set_reference_code(ref_target_[domain]);
+    } else if (ref_target_[domain] != plant.reference_code() && ++ref_count_[domain] >= ref_slew_edges_[domain]) {
       ref_count_[domain] = 0;
       const uint32_t code = plant.reference_code();
       plant.set_reference_code(ref_target_[domain] > code ? code + 1 : code - 1);

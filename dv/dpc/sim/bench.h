@@ -78,7 +78,8 @@ class Bench {
   const DutOutputs& outputs() const { return outputs_; }
   const DutInputs& inputs() const { return inputs_; }
 
-  // Regulator reference target in codes, slewed one code every slew_edges
+  // Regulator reference target in codes, slewed one code every slew_edges,
+  // or at once for 0
   void set_reference(int domain, uint32_t code, uint64_t slew_edges);
 
   // Input hook, called after the plant and the APB master have driven

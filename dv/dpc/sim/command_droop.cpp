@@ -34,6 +34,7 @@ struct DroopRun {
   double before_a = 0.0;
   double peak_a = 0.0;
   double final_a = 0.0;
+  double steady_a = 0.0;
   uint32_t max_level = 0;
   int64_t level_edge = -1;
   int latency = -1;
@@ -43,9 +44,10 @@ struct DroopRun {
   double first_mv() const { return (before_v - first_min_v) * 1e3; }
   double deepest_mv() const { return (before_v - deepest_v) * 1e3; }
   double below_final_mv() const { return (final_v - deepest_v) * 1e3; }
+  // Current peak over the unthrottled steady state, as a share of the step
   double overshoot_pct() const {
-    const double step = final_a - before_a;
-    return step > 0.0 ? (peak_a - final_a) / step * 100.0 : 0.0;
+    const double step = steady_a - before_a;
+    return step > 0.0 ? (peak_a - steady_a) / step * 100.0 : 0.0;
   }
 };
 
@@ -123,6 +125,10 @@ DroopRun run_once(const Options& options, bool response, Report& report) {
   run.before_v = before_v;
   run.before_a = before_a;
   run.first_min_v = run.deepest_v = before_v;
+  DomainPlant steady(plant_params(options), 1);
+  steady.set_demand(to, 0.0);
+  steady.settle();
+  run.steady_a = steady.regulator_current();
   run.step_edge = bench.edge();
   bench.plant(domain).set_demand(to, options.ramp_s);
   const uint64_t end = bench.edge() + Bench::edges_of(options.until_s > 0.0 ? options.until_s - bench.now_s() : kAfterStepS);
@@ -154,9 +160,10 @@ DroopRun run_once(const Options& options, bool response, Report& report) {
                  format("throttle level %u with every action level at 0", run.max_level));
   }
   report.note(format("figures%s: first droop %.1f mV, deepest %.1f mV below the %.4f V before the step "
-                     "(%.1f mV below the final %.4f V), current peak %.1f A over a final %.1f A (%.1f %% of the step)",
+                     "(%.1f mV below the final %.4f V), current peak %.1f A against %.1f A unthrottled (overshoot %.1f %% of "
+                     "the step), %.1f A at the end",
                      tag.c_str(), run.first_mv(), run.deepest_mv(), run.before_v, run.below_final_mv(), run.final_v,
-                     run.peak_a, run.final_a, run.overshoot_pct()));
+                     run.peak_a, run.steady_a, run.overshoot_pct(), run.final_a));
   scenario.finish_checks(tag);
   run.ran = true;
   return run;

@@ -37,7 +37,7 @@ bool parse_value(const std::string& text, int64_t& value) {
 }
 
 const char* const kVerbs[] = {"wr",    "wrerr", "rd",   "rderr", "poll",  "expect", "wait",   "reset", "setup",
-                              "commit", "load", "vref", "sense", "tel",   "cover",  "mark",   "inject"};
+                              "commit", "load", "vref", "sense", "tel",   "cover",  "never",  "mark",   "inject", "walk", "reset_during"};
 const char* const kRegisterVerbs[] = {"wr", "wrerr", "rd", "rderr", "poll", "expect"};
 const char* const kSignals[] = {"thr_level", "vr_boost", "cap_value", "cap_update", "prochot", "irq"};
 
@@ -139,6 +139,10 @@ class ScriptRunner {
       bench_.run_edges(parse_cycles(line.words[0]));
     } else if (verb == "reset") {
       reset(line);
+    } else if (verb == "reset_during") {
+      reset_during(line);
+    } else if (verb == "walk") {
+      walk();
     } else if (verb == "setup") {
       scenario_.configure_defaults();
       scenario_.commit_all();
@@ -157,8 +161,8 @@ class ScriptRunner {
       sense(line);
     } else if (verb == "tel") {
       tel(line);
-    } else if (verb == "cover") {
-      cover(line);
+    } else if (verb == "cover" || verb == "never") {
+      cover(line, verb == "never");
     } else if (verb == "mark") {
       seen_.mark();
     } else if (verb == "inject") {
@@ -343,6 +347,44 @@ class ScriptRunner {
   }
 
   // sense D CODE|ref-N|ref+N|off|plant [CYCLES] [at=N]
+  // reset_during REG VALUE EDGES [RESET]: rst_ni falls EDGES edges into a write
+  void reset_during(const ScriptLine& line) {
+    need(line, 3);
+    RegisterRef ref;
+    if (!RegisterMap::instance().resolve(line.words[0], ref)) throw std::runtime_error(where() + ": unknown register");
+    ApbTransfer request;
+    request.write = true;
+    request.address = ref.address;
+    request.data = static_cast<uint32_t>(number(line, 1));
+    bench_.apb_start(request);
+    bench_.run_edges(static_cast<uint64_t>(number(line, 2)));
+    bench_.assert_reset();
+    bench_.run_edges(line.words.size() > 3 ? parse_cycles(line.words[3]) : kScriptResetEdges);
+    first_after_reset_ = true;
+  }
+
+  // Read every register of the build, then write patterns to every writable one
+  // and read it back; the model scores every answer
+  void walk() {
+    const RegisterMap& map = RegisterMap::instance();
+    static const uint32_t kPatterns[] = {0xFFFFFFFFu, 0x5A5A5A5Au, 0xA5A5A5A5u, 0x00000000u};
+    static const uint32_t kStrobes[] = {0xFu, 0x5u, 0xAu, 0xFu};
+    for (const auto& reg : map.registers()) {
+      for (int index = 0; index < reg.count && (reg.count == 1 || index < bench_.domains()); ++index) {
+        judge(transfer(false, reg.address(index), 0, 0), false);
+      }
+    }
+    for (const auto& reg : map.registers()) {
+      if (reg.read_only() || reg.name == "CTRL" || reg.name == "COMMIT" || reg.name == "FORCE_COMMIT") continue;
+      for (int index = 0; index < reg.count && (reg.count == 1 || index < bench_.domains()); ++index) {
+        for (size_t pattern = 0; pattern < sizeof kPatterns / sizeof kPatterns[0]; ++pattern) {
+          judge(transfer(true, reg.address(index), kPatterns[pattern], kStrobes[pattern]), false);
+          judge(transfer(false, reg.address(index), 0, 0), false);
+        }
+      }
+    }
+  }
+
   void sense(const ScriptLine& line) {
     need(line, 2);
     const int target = domain(line, 0);
@@ -407,8 +449,9 @@ class ScriptRunner {
     if (cycles != kForever) bench_.run_edges(cycles);
   }
 
-  // cover SIGNAL D VALUE: the stimulus since the last mark drove the output there
-  void cover(const ScriptLine& line) {
+  // cover SIGNAL D VALUE: the stimulus since the last mark drove the output
+  // there; never: it did not
+  void cover(const ScriptLine& line, bool never) {
     need(line, 3);
     int signal = -1;
     for (int index = 0; index < 6; ++index) {
@@ -418,8 +461,10 @@ class ScriptRunner {
     const int target = domain(line, 1);
     const uint32_t value = static_cast<uint32_t>(number(line, 2));
     ++checks_;
-    if (!seen_.seen(signal, target, value)) {
+    if (!never && !seen_.seen(signal, target, value)) {
       miss(format("%s of domain %d never took %u since the last mark", line.words[0].c_str(), target, value));
+    } else if (never && seen_.seen(signal, target, value)) {
+      miss(format("%s of domain %d took %u since the last mark", line.words[0].c_str(), target, value));
     }
   }
 };

@@ -18,9 +18,9 @@ struct PlantParams {
   // with its reference slewed and filtered
   double vid = 0.85;
   double r_ll = 1.0e-3;
-  double vr_bandwidth_hz = 1.0e6;
+  double vr_bandwidth_hz = 2.0e6;
   double ref_bandwidth_hz = 2.0e6;
-  double bulk_c = 25e-6;
+  double bulk_c = 50e-6;
 
   // Package and die: about 100 MHz first-droop resonance, 1 mOhm peak
   // impedance, damped mostly by the die capacitance's own resistance
