@@ -1,0 +1,2 @@
+#include "dpc_model.h"
+int main(){dpc::Model m(4);return 0;}
