@@ -2,6 +2,7 @@
 
 #include "scenario.h"
 
+#include <cctype>
 #include <cstdlib>
 #include <iostream>
 
@@ -18,6 +19,12 @@ std::string hex(uint64_t value) { return format("0x%llx", static_cast<unsigned l
 uint32_t rll_code(double ohms) { return static_cast<uint32_t>(ohms * 1e3 * 256.0 + 0.5); }
 
 uint64_t parse_cycles(const std::string& text) {
+  if (!text.empty() && std::isdigit(static_cast<unsigned char>(text.back()))) {
+    char* end = nullptr;
+    const unsigned long long value = std::strtoull(text.c_str(), &end, 0);
+    if (*end != '\0') throw std::runtime_error("bad cycle count '" + text + "'");
+    return value;
+  }
   if (!text.empty() && text.back() == 'c') {
     char* end = nullptr;
     const unsigned long long value = std::strtoull(text.c_str(), &end, 0);

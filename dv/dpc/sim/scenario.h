@@ -97,7 +97,7 @@ std::string hex(uint64_t value);
 // Load-line setting of a resistance in ohms, 256 per mOhm
 uint32_t rll_code(double ohms);
 
-// Cycles as "123c", else a time
+// Cycles as "123c" or a bare count, else a time
 uint64_t parse_cycles(const std::string& text);
 
 }  // namespace dpc::sim
