@@ -35,6 +35,7 @@ constexpr int kCauseTelemReturned = 8;
 constexpr int kLogDepth = 16;
 constexpr int kLogEvents = 20;
 constexpr uint64_t kDetectMargin = 6;
+constexpr double kStaleCapS = 6e-6;
 
 const char* cause_name(int cause) {
   static const char* const kNames[] = {"none",       "droop",      "pkg_power",     "dom_current",        "cap_floor",
@@ -118,9 +119,13 @@ void enable_and_settle(Scenario& scenario) {
 // Count the log entries of each cause and domain, reading the log out
 std::array<std::array<int, kMaxDomains>, 9> log_counts(Scenario& scenario) {
   std::array<std::array<int, kMaxDomains>, 9> counts{};
+  std::string text;
   for (const auto& entry : scenario.drain_log()) {
     if (entry.cause() >= 0 && entry.cause() <= 8) ++counts[entry.cause()][entry.domain()];
+    text += format("%s%s/%d", text.empty() ? "" : ", ", cause_name(entry.cause()), entry.domain());
   }
+  const uint32_t drops = scenario.read_field("LOG_STATUS", 0, "DROPS");
+  scenario.report().note(format("log: %s; %u dropped", text.empty() ? "empty" : text.c_str(), drops));
   return counts;
 }
 
@@ -134,7 +139,8 @@ int run_port_faults(const Options& options) {
   bring_up(scenario, kBaseDemandA);
   enable_and_settle(scenario);
 
-  // Place each fault after bring-up, at its time or right away
+  // Clear the entries of the bring-up, then place each fault at its time or right away
+  log_counts(scenario);
   std::vector<FaultSpec> faults = options.faults;
   std::vector<std::unique_ptr<WindowWatch>> watches;
   uint64_t last_end = bench.edge();
@@ -207,21 +213,29 @@ int run_d2(const Options& options, const std::string& which) {
   bench.plant(domain).set_demand(before_a, 0.0);
   bench.plant(domain).settle();
   if (current_limited) {
-    scenario.set("LIM_CUR_LIMIT", domain, "CURRENT", cur_code(100.0));
+    scenario.set("LIM_CUR_LIMIT", domain, "CURRENT", cur_code(70.0));
     scenario.set("LIM_CUR_GAINS", domain, "KP", 2000);
     scenario.set("LIM_CUR_GAINS", domain, "KI", 600);
   }
   scenario.set("PWR_STALE", domain, "POWER", power_code_of(0.8, during_a));
   scenario.flush();
+  scenario.set("PWR_CTRL", domain, "CUR_AVG_K", 3);
+  scenario.flush();
   enable_and_settle(scenario);
-  bench.run_edges(Bench::edges_of(40e-6));
+  bench.run_edges(Bench::edges_of(60e-6));
   const uint32_t cap_before = bench.outputs().cap_value[domain];
   const uint64_t energy_before = scenario.read_energy();
+  log_counts(scenario);
+  if (current_limited) {
+    report.check("current-limited before the loss", cap_before < kCapNone,
+                 format("cap %u of domain %d with its current limit at 70 A", cap_before, domain));
+  }
 
   // Lose the telemetry, then move the load
   const uint64_t start = bench.edge();
   const uint64_t outage = Bench::edges_of(options.until_s > 0.0 ? options.until_s : 60e-6);
   WindowWatch watch(bench, domain, start + kTelemTimeout + 16 + kDetectMargin, start + outage, kStaleLevel);
+  WindowWatch caps(bench, domain, start + Bench::edges_of(kStaleCapS), start + outage, kStaleLevel);
   stimulus.tel_off(domain, outage);
   bench.run_edges(Bench::edges_of(2e-6));
   bench.plant(domain).set_demand(during_a, 1e-6);
@@ -237,11 +251,14 @@ int run_d2(const Options& options, const std::string& which) {
   const uint64_t energy_after = scenario.read_energy();
   const auto counts = log_counts(scenario);
   const Window& window = watch.window();
+  const Window& capped = caps.window();
 
+  // The fail-safe cap joins the minimum and the domain's loop is held, so the
+  // cap settles at the lower of the two and never walks down
   const uint32_t bound = std::min(cap_before, kFailsafeCap);
-  report.check("cap through the outage", window.lowest_cap >= std::min(bound, window.highest_cap) && window.highest_cap <= kFailsafeCap,
-               format("cap %u before the loss, %u..%u in the outage, fail-safe cap %u", cap_before, window.lowest_cap,
-                      window.highest_cap, kFailsafeCap));
+  report.check("cap through the outage", capped.lowest_cap == bound && capped.highest_cap == bound,
+               format("cap %u before the loss, %u..%u from %.0f us into the outage, fail-safe cap %u", cap_before,
+                      capped.lowest_cap, capped.highest_cap, kStaleCapS * 1e6, kFailsafeCap));
   report.check("no floor request from the stale domain", counts[kCauseCapFloor][domain] == 0,
                format("%d cap-floor entries for domain %d, PROCHOT %s in the outage", counts[kCauseCapFloor][domain],
                       domain, window.prochot ? "asserted" : "not asserted"));
@@ -279,6 +296,7 @@ int run_d3(const Options& options, const std::string& which) {
     history.emplace_back(view.inputs->sns_volt[domain], view.inputs->vr_ref[domain]);
     if (history.size() > 16) history.pop_front();
   });
+  log_counts(scenario);
   const uint64_t start = bench.edge();
   const uint64_t outage = Bench::edges_of(options.until_s > 0.0 ? options.until_s : 30e-6);
   WindowWatch watch(bench, domain, start + kTelemTimeout + 16 + kDetectMargin, start + outage, kStaleLevel);
