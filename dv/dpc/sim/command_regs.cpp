@@ -188,6 +188,7 @@ class ScriptRunner {
   std::vector<std::string> misses_;
   int checks_ = 0;
   bool first_after_reset_ = false;
+  int first_drives_ = kFirstCycleDrives;
   const ScriptLine* line_ = nullptr;
 
   std::string where() const { return format("line %d (%s)", line_->number, line_->text.c_str()); }
@@ -232,7 +233,8 @@ class ScriptRunner {
     request.address = address;
     request.data = data;
     request.strobe = strobe;
-    bench_.release_reset(&request, kFirstCycleDrives);
+    bench_.release_reset(&request, first_drives_);
+    first_drives_ = kFirstCycleDrives;
     bench_.run_until([&]() { return !bench_.first_access_pending() && bench_.apb_idle(); }, kApbTimeoutEdges + 8);
     scenario_.report().out() << format("    first access after reset: setup edge %llu, done at edge %llu\n",
                                        static_cast<unsigned long long>(bench_.apb_result().start_edge),
@@ -339,8 +341,11 @@ class ScriptRunner {
                                     line.words[1].c_str(), seen, wanted));
   }
 
+  // reset [CYCLES [DRIVES]]: the next access has its setup DRIVES falling
+  // edges after the release, 2 for cycle 0
   void reset(const ScriptLine& line) {
     const uint64_t edges = line.words.empty() ? kScriptResetEdges : parse_cycles(line.words[0]);
+    first_drives_ = line.words.size() > 1 ? static_cast<int>(number(line, 1)) : kFirstCycleDrives;
     bench_.assert_reset();
     bench_.run_edges(edges);
     first_after_reset_ = true;

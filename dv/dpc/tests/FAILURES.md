@@ -1,0 +1,93 @@
+# Failures found by the droop and power controller's top-level tests
+
+Each case gives the stimulus, what the specification or the reference model
+expects, what was seen, and which side is judged wrong. The tests are in
+`dv/dpc/tests/tests.txt` and run with `mrt_dpc_sim`.
+
+## 1. A transfer whose setup cycle falls before cycle 0 (model, and a gap in the specification)
+
+Test: `dpc_reset_early_access` (listed as a known issue).
+
+Stimulus: reset for 16 cycles, then a transfer whose setup cycle is one or two
+cycles before cycle 0, while the core is still held by the reset synchronizer
+(`reset 16c 1` and `reset 16c 0` in the script): `rd ID`, and `wr CTRL 0xF01`.
+
+Expected: the section "Reset and enable" defines a transfer whose setup cycle
+is cycle 0 and says that PREADY is low only in reset, but it does not say what
+a transfer whose setup cycle is in reset does. The requirements state that no
+port accepts a transfer while the logic behind it is in reset.
+
+Seen: the RTL ends the transfer in cycle 1 with PSLVERR, prdata 0, and the
+write has no effect (CTRL reads 0xF00 afterwards). The model ends it in the
+same cycle without PSLVERR and returns 0x44500101 (the ID word) for both the
+read and the write; it too leaves CTRL unchanged. For the write the model
+answers with read data it never decoded from a setup cycle.
+
+Judged: the model is wrong, since it completes a transfer without the
+setup cycle that the section "Registers" (Transfers) requires for the decode.
+The RTL's refusal matches the requirement. The specification should state the
+rule, for example that a transfer whose setup cycle is not in or after cycle
+0 ends with PSLVERR and no effect.
+
+## 2. Reset values that differ between the unit sections and the register map (specification)
+
+Test: `dpc_register_map` reads every register after reset. It passes, because
+the RTL and the model both follow the register map of the section
+"Registers" (and `sw/mrt_dpc_regs.csv`).
+
+The settings tables of the unit sections give other reset values:
+
+| Field | Unit section | Register map |
+|---|---|---|
+| `threshold[2]` | 160 (Sense unit) | 120 |
+| `hysteresis[0..2]` | 8 (Sense unit) | 10 |
+| `slope_floor` | 0 (Sense unit) | 20 |
+| `blank_step` | 8 (Sense unit) | 20 |
+| `stuck_count` | 16 (Sense unit) | 64 |
+| `release_time` | 400 (Throttle arbiter) | 200 |
+| `telem_timeout` | 0 (Power meter) | 400 |
+| `cur_avg_k` | 8 (Power meter) | 10 |
+| `long_avg_k` | 16 (Power meter) | 14 |
+| `long_gains`, `short_gains`, `cur_gains` (kp, ki) | 0, 0 (Limiter) | 256, 16 |
+| `long_gains.err_shift`, `short_gains.err_shift` | 0 (Limiter) | 8 |
+| `failsafe_cap` | 255 (Limiter) | 128 |
+| `cap_floor` | 0 (Limiter) | 16 |
+
+Judged: the specification is inconsistent. One set of values must be chosen
+and the other tables corrected. The Limiter section also says that with the
+reset values every gain is 0 and the loops output 255, which does not hold for
+the register map's values.
+
+## Weaknesses found on the way (not failures of the RTL or the model)
+
+### A non-binding loop limits the rise of a cap (limiter anti-windup)
+
+Test: `dpc_rate_limit`, in its first form with the reset gains.
+
+Stimulus: a long limit under the package power pulls the caps down to the
+floor, then the limit is lifted, with RAISE_STEP 6 and the current loops at
+their reset gains (KP 256, KI 16, ERR_SHIFT 0).
+
+Seen: the caps rise by about 6 codes per microsecond, one code for each of
+about ten control ticks, not by RAISE_STEP per tick. The section "Limiter"
+(Anti-windup) sets the integrator of every loop whose output is not the
+applied cap so that its output equals the applied cap. Each such loop can then
+rise only by its own integral step, ki x e / 65536 per tick, which for a
+current loop with an error of 2,495 codes is 0.6 codes. The RTL and the model
+agree with this rule. The plan's rule that an increase is limited to a
+programmed step per tick only holds when every loop's integral step exceeds
+RAISE_STEP. The test now gives the other loops KI 30000.
+
+### Throttle release that re-trips at high load (bench configuration)
+
+Tests: `dpc_droop` (seven droop events after one step) and the D2 cases (many
+droop entries of the domain at 120 A).
+
+Seen: with levels at 20, 40 and 60 mV and the bench's processor, each
+one-level release of the throttle at 120 A of demand is a 30 A step within
+about 1 ns. Its droop, measured against a load line that uses the telemetry
+current of before the step, reaches level 1 again, so the output keeps
+returning to level 1 or higher while the load stays high. This follows from
+the bench's thresholds, release interval and plant, not from a fault of the
+RTL or the model, but it means that the default release settings do not let
+the output settle at this load.
