@@ -169,9 +169,69 @@ DroopRun run_once(const Options& options, bool response, Report& report) {
   return run;
 }
 
+// Forced commits of the detector group swept, one cycle at a time, across the
+// trip, the return to level 0 and the end of the merge time of one-sample
+// events; the model scores every cycle
+int run_close_sweep(const Options& options) {
+  Report report(std::cout);
+  Scenario scenario(options, report);
+  if (!scenario.ready()) return report.finish();
+  Bench& bench = scenario.bench();
+  Stimulus stimulus(bench);
+  const int domain = options.domain;
+  const uint32_t quiet = 1700;
+  const uint32_t merge = 40;
+  scenario.start();
+  scenario.configure_defaults();
+  scenario.set("DET_REF", domain, "SEL_REG", 1);
+  scenario.set("DET_REF", domain, "OVERRIDE", quiet);
+  scenario.set("DET_LOAD_LINE", domain, "RLL", 0);
+  scenario.set("DET_TIMING", domain, "MERGE_TIME", merge);
+  scenario.flush();
+  scenario.apply_option_settings();
+  scenario.commit_all();
+  scenario.enable(true);
+  stimulus.sense_code(domain, quiet);
+  bench.run_edges(800);
+  scenario.drain_log();
+
+  const RegisterMap& map = RegisterMap::instance();
+  int runs = 0;
+  std::vector<std::string> misses;
+  for (int anchor : {0, 3, 3 + static_cast<int>(merge)}) {
+    for (int offset = -4; offset <= 4; ++offset) {
+      const uint64_t deep = bench.edge() + 12;
+      stimulus.schedule_sense(domain, deep, false, quiet - 130, 1);
+      stimulus.schedule_sense(domain, deep + 1, false, quiet, kForever);
+      const uint64_t end_edge = static_cast<uint64_t>(static_cast<int64_t>(deep) + anchor + offset);
+      if (end_edge > bench.edge() + 3) bench.run_edges(end_edge - 3 - bench.edge());
+      ApbTransfer request;
+      request.write = true;
+      request.address = map.address("FORCE_COMMIT");
+      request.data = 1u << domain;
+      bench.apb_start(request);
+      bench.run_until([&]() { return bench.apb_idle(); }, kApbTimeoutEdges);
+      const uint64_t write_end = bench.apb_result().end_edge;
+      bench.run_edges(merge + 200);
+      int entries = 0;
+      for (const auto& entry : scenario.drain_log()) entries += entry.cause() == 1 ? 1 : 0;
+      ++runs;
+      report.note(format("close at %+d cycles from the %s: write ended at edge %llu for a sample at edge %llu, %d entries",
+                         offset, anchor == 0 ? "sample" : anchor == 3 ? "return to 0" : "merge end",
+                         static_cast<unsigned long long>(write_end),
+                         static_cast<unsigned long long>(deep), entries));
+      if (entries > 1) misses.push_back(format("%d entries for one event, close offset %d", entries, offset));
+      bench.run_edges(600);
+    }
+  }
+  report.check("one entry at most per event", misses.empty(), format("%d forced closes", runs), misses);
+  return scenario.finish();
+}
+
 }  // namespace
 
 int run_droop(const Options& options) {
+  if (options.scenario == "close_sweep") return run_close_sweep(options);
   Report report(std::cout);
   const DroopRun on = run_once(options, true, report);
   const DroopRun off = run_once(options, false, report);
