@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "commands.h"
+#include "random.h"
 #include "scenario.h"
 #include "stimulus.h"
 
@@ -404,23 +405,42 @@ int run_energy_carry(const Options& options) {
   scenario.commit_all();
   scenario.enable(true);
 
+  Random random(Random::mix(options.seed));
   std::vector<uint64_t> reads;
+  std::vector<uint64_t> read_edges;
   uint32_t carries = 0;
   uint64_t gap = 0;
+  const uint64_t period = static_cast<uint64_t>(domains + 8);
+  std::vector<bool> phases(period, false);
+  std::vector<bool> carry_phases(period, false);
   const uint64_t end = bench.edge() + Bench::edges_of(options.until_s > 0.0 ? options.until_s : 60e-6);
   while (bench.edge() < end) {
+    const uint64_t start = bench.edge();
     const uint64_t value = scenario.read_energy();
-    if (!reads.empty() && (value >> 32) != (reads.back() >> 32)) ++carries;
+    phases[start % period] = true;
+    if (!reads.empty() && (value >> 32) != (reads.back() >> 32)) {
+      ++carries;
+      carry_phases[start % period] = true;
+      carry_phases[read_edges.back() % period] = true;
+    }
     reads.push_back(value);
+    read_edges.push_back(start);
     bench.run_edges(gap);
-    gap = (gap + 1) % 5;
+    gap = random.next() % period;
   }
   bool rising = true;
   for (size_t index = 1; index < reads.size(); ++index) rising = rising && reads[index] >= reads[index - 1];
-  report.check("energy reads never torn", rising && carries >= 3,
-               format("%zu low-then-high reads at every phase of the update, %u carries into the high word, "
-                      "never falling: %s",
-                      reads.size(), carries, rising ? "yes" : "no"));
+  size_t phases_hit = 0;
+  size_t carry_hit = 0;
+  for (uint64_t phase = 0; phase < period; ++phase) {
+    phases_hit += phases[phase] ? 1 : 0;
+    carry_hit += carry_phases[phase] ? 1 : 0;
+  }
+  report.check("energy reads never torn", rising && carries >= 3 && phases_hit == period,
+               format("%zu low-then-high reads, starting at %zu of the %llu phases of the update period, %u carries "
+                      "into the high word with reads at %zu phases just before or after one; never falling: %s",
+                      reads.size(), phases_hit, static_cast<unsigned long long>(period), carries, carry_hit,
+                      rising ? "yes" : "no"));
   return scenario.finish();
 }
 
