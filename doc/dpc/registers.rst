@@ -188,8 +188,8 @@ raises ``lim_regs_apply_i``, so its groups apply while it is disabled too.
 Commit
 ~~~~~~
 
-Writing 1 to a bit of COMMIT marks its group pending. A group applies in
-every cycle in which it is pending and its safe point holds. If the COMMIT
+Writing 1 to a bit of COMMIT marks its group pending. A pending group
+applies in the first cycle in which its safe point holds. If the COMMIT
 write ends at edge n, the group is pending in cycle n, so the earliest it can
 apply is cycle n. A group that applies in cycle c copies the shadow as it is
 in cycle c into the live copy at edge c+1. The unit sees the new settings from
@@ -218,6 +218,41 @@ n+1) without regard to its safe point. For a detector group of domain d,
 high in cycle n, and the droop unit closes the event at edge n+1, the same
 edge at which the new settings arrive. The limiter groups have no forced
 commit. To apply them while the block runs, wait for the next control tick.
+
+Timing summary
+--------------
+
+The table collects the cycles at which an access takes effect. A write
+transfer ends at edge n, and the first access cycle of a read is cycle c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Effect
+   * - write to a direct register (CTRL, TICK, PROCHOT_MIN, PKG_PEAK_POWER,
+       PKG_AVG_K, PWR_*, THR_FORCE, IRQ_ENABLE)
+     - new value at the unit outputs and over APB from cycle n
+   * - write to a shadow register
+     - new shadow value over APB from cycle n, live copy unchanged
+   * - COMMIT
+     - PENDING set from cycle n, the group applies in the first cycle at or
+       after cycle n in which its safe point holds, live copy from the cycle
+       after that
+   * - FORCE_COMMIT
+     - applies in cycle n, live copy from cycle n+1, ``regs_droop_close_o``
+       in cycle n if the event is open
+   * - LOG_POP
+     - ``regs_log_pop_o`` high in cycle n, head removed at edge n+1
+   * - IRQ_STATUS (W1C)
+     - bit clear from cycle n, unless its event is also registered at edge n
+   * - read of ENERGY_LO
+     - high word captured at edge c+1
+   * - any read
+     - returns the content in cycle c
+
+The live copies of the shadow groups cannot be read over APB.
 
 The interrupt
 -------------

@@ -44,8 +44,14 @@ Every register holds its reset value in cycle 0, as listed in the register
 map. The APB port works from cycle 0 whether or not the block is enabled. A
 transfer whose setup cycle is cycle 0 completes normally, with
 ``apb_pready_o`` high in cycle 2, and a write in it takes effect at edge 3.
-``apb_pready_o`` is low only in reset and in the first access cycle of each
-transfer, and never waits for CTRL.ENABLE.
+Out of reset, ``apb_pready_o`` rises in the second access cycle of every
+transfer and never waits for CTRL.ENABLE.
+
+A transfer whose setup cycle falls before cycle 0 is not decoded, because no
+port accepts a transfer while the logic behind it is in reset. The slave then
+treats its first access cycle out of reset as an access without a setup cycle.
+``apb_pready_o`` and ``apb_pslverr_o`` are high in the next cycle, the read
+data is 0, and a write has no effect.
 
 The throttle, cap, boost, PROCHOT and interrupt outputs stay idle until you
 set CTRL.ENABLE. You can program every setting, commit the shadow groups and

@@ -21,10 +21,11 @@ conventions hold in the droop detector and throttle arbiter sections.
 
 A domain d is *active* in cycle n when ``regs_all_glb.enable`` is 1 and
 ``regs_all_glb.domain_mask[d]`` is 1 in that cycle. At the end of every cycle
-in which a domain is inactive, every register of that domain in the sense,
-droop and throttle units loads its reset value, with the one exception given
-under Load-line correction. Every setting is read in the cycle in which it is
-used, and the tables below name that cycle.
+in which a domain is inactive, the domain returns to its reset state in the
+sense, droop and throttle units. Only the load-line drop keeps running (see
+Load-line correction). Every setting is read in the cycle in which it is used,
+and the settings tables name that cycle, so you can tell which sample sees a
+change.
 
 Pipeline
 --------
@@ -203,13 +204,12 @@ Sense lost
 ----------
 
 The unit counts the cycles since the last counted sample in a 16-bit counter
-that stops at 65535. With T = ``sense_timeout`` (0 disables the watchdog),
-the lost mark is set at the end of the cycle in which the port register has
+that stops at 65535. With T = ``sense_timeout``, the lost mark is set at the end of the cycle in which the port register has
 held no counted sample for T cycles in a row. In port terms, if a counted
 sample was at the port in cycle c and none is in cycles c+1 to c+T,
 ``health.lost`` is 1 from cycle c+T+2. After the domain becomes active in
 cycle e with no sample, it is 1 from cycle e+T. It stays 1 until the next
-counted sample. For a sample at the port in cycle v, ``health.lost`` is 0 from
+counted sample. Write 0 to ``sense_timeout`` to turn the watchdog off. For a sample at the port in cycle v, ``health.lost`` is 0 from
 cycle v+2, the cycle in which that sample's judge is visible.
 
 A sample at the port in cycle c+T prevents the mark. A sample at the port in
@@ -222,17 +222,19 @@ Sense stuck
 
 A counted sample is on a rail when its code is 0 or 4095. The unit counts the
 counted samples on a rail in a row, in an 8-bit counter that stops at 255 and
-clears on a counted sample off the rails. With K = ``stuck_count`` (0
-disables the check), the stuck mark is set by the counted sample that makes
+clears on a counted sample off the rails. With K = ``stuck_count``, the stuck
+mark is set by the counted sample that makes
 the run K long or longer. For that sample at the port in cycle c,
 ``health.stuck`` is 1 from cycle c+2, the cycle in which its judge is visible,
 so the droop detector never counts it. The mark is cleared by the next
 counted sample off the rails (0 from cycle v+2 for that sample at the port in
-cycle v). Samples at 0 and at 4095 both extend the same run.
+cycle v). Samples at 0 and at 4095 both extend the same run. Write 0 to
+``stuck_count`` to turn the check off.
 
 The two marks are independent. A stuck domain whose samples then stop can be
 lost as well, and a sample at a rail code releases the lost mark but not the
-stuck mark.
+stuck mark. The lost mark rises only in a cycle without a counted sample and
+the stuck mark only with one, so the two never rise in the same cycle.
 
 Log requests
 ------------
@@ -257,92 +259,79 @@ exactly that cycle and only if the domain is active in it. The entry carries:
      - d
 
 The release of a mark makes no request. While a request is not valid its
-entry is 0.
+entry is 0. If you clear the enable or the domain's mask bit while a mark is
+set, the mark is dropped without a request.
 
 Settings
 --------
 
 The detector group (``dpc_det_cfg_t``, one per domain) is a shadow group that
 applies while the domain has no open droop event, or at once with a forced
-commit. The sense unit reads these fields. Levels use index l-1.
+commit. The sense unit reads these fields. Levels use index l-1. The register map
+gives their addresses and reset values.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 8 12 52
+   :widths: 18 10 12 52
 
    * - Field
      - Type
-     - Reset
      - Read in
      - Meaning
    * - ``rll``
      - u12
-     - 0
      - c-1
      - Load-line resistance, 256 per mOhm
    * - ``stale_current``
      - u12
-     - 0
      - c-1
      - Current for the drop while the telemetry is stale, 0.125 A per LSB
    * - ``ref_sel_reg``
      - 1
-     - 0
      - c
      - 1 selects ``ref_override`` instead of ``vr_ref_i``
    * - ``ref_override``
      - u12
-     - 1600
      - c
      - Reference used when ``ref_sel_reg`` is 1, 0.5 mV per LSB
    * - ``offset``
      - s10
-     - 0
      - c
      - Added to every sample before the deficit, 0.5 mV per LSB
    * - ``threshold[0..2]``
      - u12
-     - 40, 80, 160
      - c+1
      - Trip threshold of levels 1 to 3, deficit codes
    * - ``hysteresis[0..2]``
      - u8
-     - 8, 8, 8
      - c+1
      - Release margin below the threshold, deficit codes
    * - ``slope_en``
      - 1
-     - 0
      - c+1
      - Enables the slope trip
    * - ``slope_span``
      - ``dpc_span_e``
-     - ``SPAN_4``
      - c+1
      - Span of the fall in counted samples
    * - ``slope_threshold``
      - u12
-     - 40
      - c+1
      - Fall that trips, codes
    * - ``slope_floor``
      - s14
-     - 0
      - c+1
      - The deficit must be above this for a slope trip
    * - ``blank_step``
      - u12
-     - 8
      - c+1
      - Reference change that is a step, codes
    * - ``sense_timeout``
      - u16
-     - 400
      - c+1
      - Cycles without a counted sample that mark the sense lost, 0 off
    * - ``stuck_count``
      - u8
-     - 16
      - c+1
      - Rail samples in a row that mark the sense stuck, 0 off
 

@@ -1,0 +1,9 @@
+// Checker binds
+
+`include "mrt_dpc_droop_bind.svh"
+`include "mrt_dpc_limit_bind.svh"
+`include "mrt_dpc_log_bind.svh"
+`include "mrt_dpc_power_bind.svh"
+`include "mrt_dpc_regs_bind.svh"
+`include "mrt_dpc_sense_bind.svh"
+`include "mrt_dpc_throttle_bind.svh"
