@@ -33,7 +33,7 @@ void log_edge(const ModelState& current, const CycleView& view, ModelState& next
     if (meter.request_lost) requests.push_back(stamped(kCauseTelemLost, domain, view.now));
     if (meter.request_returned) requests.push_back(stamped(kCauseTelemReturned, domain, view.now));
     if (meter.request_cur_trip) requests.push_back(stamped(kCauseDomCurrent, domain, view.now));
-    if (active && current.limiter.floor_rose[domain]) requests.push_back(stamped(kCauseCapFloor, domain, view.now));
+    if (current.limiter.floor_rose[domain]) requests.push_back(stamped(kCauseCapFloor, domain, view.now));
   }
   if (current.power.request_package_trip) requests.push_back(stamped(kCausePkgPower, 0, view.now));
 

@@ -22,10 +22,7 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
   for (int domain = 0; domain < view.num_domains; ++domain) {
     const PowerDomain& state = now.domain[domain];
     PowerDomain& result = after.domain[domain];
-    if (!view.active[domain]) {
-      reset_power_domain(result);
-      continue;
-    }
+    if (!view.active[domain]) continue;
     const MeterSettings& meter = settings.meter[domain];
 
     // Move the sample pipeline
@@ -73,11 +70,26 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
   after.package_trip = now.package_power > settings.package_meter.peak_power;
   after.request_package_trip = after.package_trip && !now.package_trip;
 
-  // Run the energy and average update
+  // Run the energy and average update: job j passes its stages in cycles t + 1 + j to t + 4 + j,
+  // and a domain's current average is read in its first and third stage, so a clear by the
+  // domain mask between them mixes the old and the cleared value as the hardware does
   after.averages_done = false;
-  if (now.update_left > 0) {
-    after.update_left = now.update_left - 1;
-    if (now.update_left == 1) {
+  const int domains = view.num_domains;
+  if (now.update_step > 0) {
+    const int step = now.update_step;
+    for (int domain = 0; domain < domains; ++domain) {
+      const int job = 3 + domain;
+      const PowerDomain& state = now.domain[domain];
+      if (step == 1 + job) after.first_read[domain] = state.current_average;
+      if (step == 3 + job) {
+        const int64_t difference = static_cast<int64_t>(static_cast<uint64_t>(state.snapshot_current) << 20) -
+                                   static_cast<int64_t>(now.first_read[domain]);
+        const int shift = std::min<int>(state.snapshot_k, 20);
+        after.update_current[domain] = static_cast<uint64_t>(static_cast<int64_t>(state.current_average) + arithmetic_shift(difference, shift));
+      }
+      if (step == 4 + job && !state.snapshot_stale) after.domain[domain].current_average = now.update_current[domain];
+    }
+    if (step == domains + 7) {
       after.energy = now.update_energy;
       after.long_average = now.update_long;
       after.short_average = now.update_short;
@@ -85,12 +97,13 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
       after.package_power_copy = now.update_power;
       after.long_copy = static_cast<uint32_t>(now.update_long >> 20);
       after.short_copy = static_cast<uint32_t>(now.update_short >> 20);
-      for (int domain = 0; domain < view.num_domains; ++domain) {
-        if (!view.active[domain]) continue;
-        after.domain[domain].current_average = now.update_current[domain];
-        after.domain[domain].current_average_copy = static_cast<uint32_t>(now.update_current[domain] >> 20);
+      for (int domain = 0; domain < domains; ++domain) {
+        after.domain[domain].current_average_copy = static_cast<uint32_t>(now.domain[domain].current_average >> 20);
       }
       after.averages_done = true;
+      after.update_step = 0;
+    } else {
+      after.update_step = step + 1;
     }
   } else if (view.us_tick) {
     const uint32_t power = now.package_power;
@@ -98,12 +111,18 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
     after.update_energy = now.energy + power;
     after.update_long = average_step(now.long_average, power, settings.package_meter.long_avg_k);
     after.update_short = average_step(now.short_average, power, settings.package_meter.short_avg_k);
-    for (int domain = 0; domain < view.num_domains; ++domain) {
-      const PowerDomain& state = now.domain[domain];
-      after.update_current[domain] =
-          state.stale ? state.current_average : average_step(state.current_average, state.current, settings.meter[domain].cur_avg_k);
+    for (int domain = 0; domain < domains; ++domain) {
+      PowerDomain& result = after.domain[domain];
+      result.snapshot_current = now.domain[domain].current;
+      result.snapshot_stale = now.domain[domain].stale;
+      result.snapshot_k = settings.meter[domain].cur_avg_k;
     }
-    after.update_left = view.num_domains + 7;
+    after.update_step = 1;
+  }
+
+  // Clear the masked domains, over every other update
+  for (int domain = 0; domain < domains; ++domain) {
+    if (!view.active[domain]) reset_power_domain(after.domain[domain]);
   }
 }
 

@@ -240,6 +240,9 @@ struct PowerDomain {
   bool request_cur_trip = false;
   uint64_t current_average = 0;
   uint32_t current_average_copy = 0;
+  uint16_t snapshot_current = 0;
+  bool snapshot_stale = false;
+  uint8_t snapshot_k = 0;
 };
 
 struct PowerState {
@@ -255,11 +258,12 @@ struct PowerState {
   uint32_t long_copy = 0;
   uint32_t short_copy = 0;
   bool averages_done = false;
-  int update_left = 0;
+  int update_step = 0;
   uint32_t update_power = 0;
   uint64_t update_energy = 0;
   uint64_t update_long = 0;
   uint64_t update_short = 0;
+  uint64_t first_read[kMaxDomains] = {};
   uint64_t update_current[kMaxDomains] = {};
 };
 
