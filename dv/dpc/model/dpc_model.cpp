@@ -108,7 +108,7 @@ void Model::edge(const Pins& pins) {
   power_edge(state, pins, view, next);
   limiter_edge(state, view, next);
   log_edge(state, view, next, model.written);
-  decode_settings(next.registers, model.num_domains, next.settings);
+  if (next.registers.words_changed) decode_settings(next.registers, model.num_domains, next.settings);
   next.cycle = state.cycle + 1;
   state = next;
   show_outputs(state, model.num_domains, model.outs);

@@ -463,6 +463,7 @@ void registers_edge(const ModelState& current, const Pins& pins, const CycleView
     applied |= package_bit;
   }
   after.pending = now.pending & ~applied;
+  after.words_changed = applied != 0;
   after.force = 0;
   after.pop = false;
 
@@ -502,6 +503,7 @@ void registers_edge(const ModelState& current, const Pins& pins, const CycleView
         uint32_t mask = found.info->mask & lanes;
         if (apb.address == kCtrl) mask &= 0x1u | (domain_bits(num_domains) << 8);
         after.word[index] = (now.word[index] & ~mask) | (pins.pwdata & mask);
+        after.words_changed = true;
         break;
       }
       case Access::kW1c:

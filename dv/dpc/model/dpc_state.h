@@ -151,6 +151,7 @@ struct RegisterState {
   uint32_t tick_count = 0;
   bool us_tick = false;
   ApbState apb;
+  bool words_changed = false;
 };
 
 // Sense unit, one domain
