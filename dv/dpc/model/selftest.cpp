@@ -855,6 +855,137 @@ void test_log() {
   check("interrupt low", bench.outs().irq, 0);
 }
 
+void test_sense_health() {
+  section("sense lost and stuck");
+  Bench bench;
+  start(bench);
+  bench.run(10);
+
+  // Last sample at the port in c, none after: with T = 400, lost from c + T + 2
+  const uint64_t c = bench.cycle();
+  bench.edge();
+  bench.sense_on[0] = false;
+  bench.run_to(c + 401);
+  check("not lost in c + T + 1", bench.model.sense_lost(0), 0);
+  bench.run_to(c + 402);
+  check("lost in c + T + 2", bench.model.sense_lost(0), 1);
+  check("throttle not yet at the blind level", bench.outs().thr_level[0], 0);
+  bench.run_to(c + 403);
+  check("blind level 2 one cycle later", bench.outs().thr_level[0], 2);
+  check("sense-lost entry", bench.model.log().empty() ? 0 : bench.model.log()[0].cause, dpc::kCauseSenseLost);
+  check("sense-lost time stamp c + T + 2", bench.model.log().empty() ? 0 : bench.model.log()[0].time_stamp,
+        static_cast<int64_t>(c + 402));
+
+  // A sample in v releases the mark from v + 2
+  const uint64_t v = bench.cycle();
+  bench.sense_on[0] = true;
+  bench.run_to(v + 1);
+  check("still lost in v + 1", bench.model.sense_lost(0), 1);
+  bench.run_to(v + 2);
+  check("released in v + 2", bench.model.sense_lost(0), 0);
+
+  // Stuck at 4095: the 64th rail sample (port cycle s + 63) sets the mark from s + 65
+  start(bench);
+  bench.run(10);
+  const uint64_t stuck = bench.cycle();
+  bench.sense_volt[0] = 4095;
+  bench.run_to(stuck + 64);
+  check("not stuck after 63 judged samples", bench.state().sense[0].stuck, 0);
+  bench.run_to(stuck + 65);
+  check("stuck after 64 rail samples", bench.state().sense[0].stuck, 1);
+  bench.run_to(stuck + 66);
+  check("blind level while stuck", bench.outs().thr_level[0], 2);
+  check("sense-stuck entry", bench.model.log().empty() ? 0 : bench.model.log()[0].cause, dpc::kCauseSenseStuck);
+  check("sense-stuck time stamp", bench.model.log().empty() ? 0 : bench.model.log()[0].time_stamp, static_cast<int64_t>(stuck + 65));
+  check("detector held at 0", bench.model.detector_level(0), 0);
+}
+
+void test_floor() {
+  section("floor detection and its PROCHOT request");
+  Bench bench;
+  bench.reset();
+  // Domain 0: current limit 50 under an average of 100 (k = 0), kp = ki = 65,535, floor 16
+  // Control tick at every update, floor after 2 qualifying passes
+  bench.write(domain_register(0, kPwrCtrl), 400);
+  bench.write(domain_register(0, 0x80), 50);
+  bench.write(domain_register(0, kLimCurGains), 0xFFFFFFFF);
+  bench.write(kCommit, 1u << 16);
+  bench.write(kLimCtl, 0x02040000);
+  bench.write(kCommit, 1u << 24);
+  bench.write(kCtrl, 0xF01);
+
+  // e = 50 - 100 = -50, p = q = 65,535 x -50 = -3,276,750, I starts at 255 << 16 = 16,711,680
+  // pass 1: icand 13,434,930, o = 10,158,180 >>> 16 = 155, applied 155, I = icand
+  // pass 2: icand 10,158,180, o = 6,881,430 >>> 16 = 105
+  // pass 3: icand 6,881,430, o = 3,604,680 >>> 16 = 55
+  // pass 4: icand 3,604,680, o = 327,930 >>> 16 = 5, cap = max(16, 5) = 16, I = 16 x 65,536 + 3,276,750 = 4,325,326
+  // pass 5: icand 1,048,576, o = -2,228,174 >>> 16 = -34, cap stays 16: second qualifying pass
+  const int caps[5] = {155, 105, 55, 16, 16};
+  for (int pass = 0; pass < 5; ++pass) {
+    wait_tick(bench);
+    const uint64_t tick = bench.cycle();
+    bench.run_to(tick + 25);
+    check("pass " + std::to_string(pass + 1) + " cap", bench.outs().cap_value[0], caps[pass]);
+    check("pass " + std::to_string(pass + 1) + " strobe", bench.outs().cap_update[0], pass < 4 ? 1 : 0);
+    check("pass " + std::to_string(pass + 1) + " other domains", bench.outs().cap_value[1], 255);
+    if (pass == 3) {
+      // Loop 2 writes its integrator in T + C + 6 + 2 = t + 27, visible in t + 28
+      bench.run_to(tick + 27);
+      check("integrator not yet written in t + 27", bench.model.integrator(2), 6881430);
+      bench.run_to(tick + 28);
+      check("integrator pulled back at the floor", bench.model.integrator(2), 4325326);
+    }
+    if (pass == 4) {
+      check("floor request with the cap", bench.state().limiter.floor[0], 1);
+      check("PROCHOT not yet", bench.outs().prochot_n, 1);
+      bench.run_to(tick + 26);
+      check("PROCHOT from the floor request", bench.outs().prochot_n, 0);
+      const auto& log = bench.model.log();
+      check("floor entry", log.empty() ? 0 : log.back().cause, dpc::kCauseCapFloor);
+      check("floor entry time stamp t + 25", log.empty() ? 0 : log.back().time_stamp, static_cast<int64_t>(tick + 25));
+    } else {
+      check("no floor request yet", bench.state().limiter.floor[0], 0);
+    }
+  }
+}
+
+void test_forced_close_and_enable() {
+  section("forced commit closes an event, and the enable clears the outputs");
+  Bench bench;
+  start(bench);
+  bench.run(10);
+
+  // Trip at c (deficit 50), release at c + 1: m = c + 3, merge time 400
+  const uint64_t c = bench.cycle();
+  pulse(bench, 1550);
+  bench.run_to(c + 20);
+  check("event open in its merge time", bench.state().droop[0].open, 1);
+
+  // FORCE_COMMIT ending at edge n closes the event at edge n + 1, its request is valid in n + 1
+  bench.write(kForceCommit, 0x1);
+  const uint64_t n = bench.cycle();
+  bench.run_to(n + 1);
+  check("closed by the forced commit", bench.state().droop[0].open, 0);
+  bench.run_to(n + 2);
+  const auto& log = bench.model.log();
+  check("one entry at the forced close", static_cast<int64_t>(log.size()), 1);
+  check("entry written at n + 2", log.empty() ? 0 : static_cast<int64_t>(log[0].cycle), static_cast<int64_t>(n + 2));
+  // The level was above 0 only in c + 3
+  check("duration of the closed event", log.empty() ? 0 : log[0].duration, 1);
+  check("start time of the closed event", log.empty() ? 0 : log[0].time_stamp, static_cast<int64_t>(c + 2));
+
+  // A force level, then the enable cleared at edge n2: outputs idle from n2 + 1
+  bench.write(domain_register(2, kThrForce), 3);
+  bench.run(5);
+  check("forced level 3", bench.outs().thr_level[2], 3);
+  bench.write(kCtrl, 0xF00);
+  const uint64_t n2 = bench.cycle();
+  check("level still 3 in n2", bench.outs().thr_level[2], 3);
+  bench.run_to(n2 + 1);
+  check("level 0 in n2 + 1", bench.outs().thr_level[2], 0);
+  check("log kept while disabled", bench.read(kLogStatus) & 0x1F, 1);
+}
+
 }  // namespace
 
 int main() {
@@ -873,6 +1004,9 @@ int main() {
   test_stale();
   test_caps();
   test_log();
+  test_sense_health();
+  test_floor();
+  test_forced_close_and_enable();
 
   std::printf("selftest: %d checks, %d misses\n", checks, failures);
   if (failures) {
