@@ -379,7 +379,6 @@ void test_time_base() {
   check("tick in cycle 800", bench.state().registers.us_tick, 1);
 }
 
-// Drive one domain's sample from cycle at onward and wait for its level
 void test_droop_levels() {
   section("deficit, load line, filter and hysteresis");
   Bench bench;
@@ -593,6 +592,8 @@ void test_hold_release_prochot() {
   again.run(10);
   const uint64_t c2 = again.cycle();
   pulse(again, 1470);
+  again.run_to(c2 + 100);
+  check("STATUS.PROCHOT while asserted", again.read(kStatus) & 1, 1);
   again.run_to(c2 + 403);
   check("PROCHOT held for prochot_min", again.outs().prochot_n, 0);
   again.run_to(c2 + 404);
@@ -973,6 +974,7 @@ void test_forced_close_and_enable() {
   // The level was above 0 only in c + 3
   check("duration of the closed event", log.empty() ? 0 : log[0].duration, 1);
   check("start time of the closed event", log.empty() ? 0 : log[0].time_stamp, static_cast<int64_t>(c + 2));
+  check("LOG_DURATION of the head", bench.read(kLogDuration), 1);
 
   // A force level, then the enable cleared at edge n2: outputs idle from n2 + 1
   bench.write(domain_register(2, kThrForce), 3);
