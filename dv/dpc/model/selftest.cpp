@@ -798,6 +798,15 @@ void test_caps() {
   bench.run_to(tick + 26);
   check("strobe for one cycle", bench.outs().cap_update[0], 0);
 
+  // Package loops: e clips to 32,767 (limit at its maximum), p = 256 x 32,767 = 8,388,352,
+  // icand = 16,711,680 + 16 x 32,767 clips to 16,777,215 and o = 25,165,567 >>> 16 = 383, not 255,
+  // so the loop is pulled back to
+  // its applied value, the package cap 255, and not to domain 0's cap of 100:
+  // I = 255 x 65,536 - 8,388,352 = 8,323,328 (loop 0 written in t + 25, loop 1 in t + 26)
+  check("long loop pulled back to the package cap", bench.model.integrator(0), 8323328);
+  bench.run_to(tick + 27);
+  check("short loop pulled back to the package cap", bench.model.integrator(1), 8323328);
+
   // sw_max back to 255: the current loop was pulled back to 100, but with ki 65,535 and an error of
   // about 4000 its integrator saturates in one pass, so the cap rises by raise_step 4 per control tick
   bench.write(domain_register(0, kLimCaps), 0x001080FF);
