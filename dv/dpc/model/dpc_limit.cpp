@@ -53,12 +53,13 @@ void limiter_edge(const ModelState& current, const CycleView& view, ModelState& 
     const int step = now.pass_step;
     after.pass_step = step < last_step ? step + 1 : -1;
 
-    // Sample the stale flags in the tick cycle
+    // Sample the stale flags and the mask in the tick cycle
     if (step == 0) {
       after.any_stale = false;
       for (int domain = 0; domain < domains; ++domain) {
         after.stale[domain] = power.domain[domain].stale;
-        if (view.active[domain] && power.domain[domain].stale) after.any_stale = true;
+        after.unmasked[domain] = view.active[domain];
+        if (power.domain[domain].stale) after.any_stale = true;
       }
     }
 
@@ -86,7 +87,7 @@ void limiter_edge(const ModelState& current, const CycleView& view, ModelState& 
     // Register the domain caps and follow the floor
     if (step == loops + 5) {
       for (int domain = 0; domain < domains; ++domain) {
-        if (!view.active[domain]) continue;
+        if (!now.unmasked[domain] || !view.active[domain]) continue;
         const DomainLimitSettings& limit = settings.domain_limit[domain];
         const LoopResult& own = now.loop[2 + domain];
         uint32_t bound = std::min<uint32_t>({now.package_cap, static_cast<uint32_t>(own.output), limit.sw_max});
@@ -117,7 +118,7 @@ void limiter_edge(const ModelState& current, const CycleView& view, ModelState& 
       const int loop = step - loops - 6;
       const bool package_loop = loop < 2;
       const int domain = loop - 2;
-      if (package_loop || view.active[domain]) {
+      if (package_loop || (now.unmasked[domain] && view.active[domain])) {
         const uint32_t applied = package_loop ? now.package_cap : now.cap[domain];
         const bool held = package_loop ? now.any_stale : now.stale[domain];
         after.integrator[loop] = anti_windup(now.loop[loop], applied, now.integrator[loop], held);

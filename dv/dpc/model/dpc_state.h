@@ -287,6 +287,7 @@ struct LimiterState {
   bool apply = false;
   int pass_step = -1;
   bool stale[kMaxDomains] = {};
+  bool unmasked[kMaxDomains] = {};
   bool any_stale = false;
   LoopResult loop[kMaxLoops];
   uint32_t floor_count[kMaxDomains] = {};

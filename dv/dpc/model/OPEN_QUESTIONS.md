@@ -5,11 +5,12 @@ ambiguous or contradicts itself, the model takes the reading given under each
 case, and the case stays here until the specification settles it. Sections
 are named by their titles.
 
-## Q1. Reset values differ between the unit sections and the register map
+## Q1. Reset values differ between the fast-path sections and the register map
 
-The settings tables of the sense unit, droop detector, throttle arbiter, power
-meter and limiter give reset values that the register map in the section
-"Registers" contradicts:
+The settings tables of the sense unit and the throttle arbiter give reset
+values that the register map in the section "Registers" contradicts. The
+power meter and limiter sections now repeat the register map's values and
+name the registers section as the reference.
 
 | Field | Unit section | Register map |
 |---|---|---|
@@ -19,20 +20,8 @@ meter and limiter give reset values that the register map in the section
 | `blank_step` | 8 | 20 |
 | `stuck_count` | 16 | 64 |
 | `release_time` | 400 | 200 |
-| `telem_timeout` | 0 | 400 |
-| `cur_avg_k` | 8 | 10 |
-| `long_avg_k` | 16 | 14 |
-| `kp`, `ki` of every loop | 0, 0 | 256, 16 |
-| `failsafe_cap` | 255 | 128 |
-| `cap_floor` | 0 | 16 |
 
-The model takes the register map, because the registers unit drives every
-setting and its "Reset values" text describes the same defaults. Note the
-consequence: with the register map's defaults a domain that gets no telemetry
-goes stale 400 cycles after the enable, requests throttle level 1 and takes
-the fail-safe cap of 128. The limiter section's sentence "With every gain at 0
-the loops output 255" does not describe the reset state any more (the loops
-still give 255 while the averages are far below the maximum limits).
+The model takes the register map, as the power meter and limiter sections do.
 
 ## Q2. PRDATA in the last cycle of a write
 
@@ -48,14 +37,7 @@ counted sample for T cycles in a row". It does not say whether a
 above) or never does (equal). The model sets it at or above, as the power
 meter's telemetry watchdog does.
 
-## Q4. Floor request when `floor_ticks` is lowered
-
-The limiter section raises the floor request "in the pass in which the counter
-reaches `floor_ticks`". If `floor_ticks` is lowered below a running count, an
-equality compare never fires until the count restarts. The model raises the
-request on a qualifying pass whose new count is at or above `floor_ticks`.
-
-## Q5. Droop counters in a forced-close cycle
+## Q4. Droop counters in a forced-close cycle
 
 The droop detector section says "The close does not change the trip or
 residency counters". Its counter table defines the increments by the level
@@ -64,7 +46,7 @@ with the level above 0 and `us_tick` high, the table adds one microsecond of
 residency while the sentence can be read as no change. The model follows the
 table (no trip can count, because the new level is 0).
 
-## Q6. Log requests in the cycle in which the unit is disabled
+## Q5. Log requests in the cycle in which the unit is disabled
 
 The sense unit and the droop detector make a request only if the domain is
 active in the request cycle. The section "Reset and enable" says that a
@@ -75,7 +57,7 @@ droop requests with the domain being active in the request cycle, as their
 sections say, and passes the power meter's and limiter's requests, which come
 from flops, whatever the enable is in that cycle.
 
-## Q7. Snapshot registers of a domain masked during an update
+## Q6. Snapshot registers of a domain masked during an update
 
 The power meter section gives the stage in which each job reads the live
 average, and says that a clear by the mask between the reads is seen by each
@@ -84,7 +66,7 @@ and `cur_avg_k` taken at the tick is cleared by that domain's mask. The model
 clears them with the domain's other flops, and keeps the engine's pipeline
 registers.
 
-## Q8. APB transfers that break the protocol
+## Q7. APB transfers that break the protocol
 
 The registers section describes a setup cycle and two access cycles. It does
 not say what the slave does with an access cycle that has no setup cycle (for
@@ -92,3 +74,11 @@ example after a reset in mid-transfer, if the master keeps PENABLE high). The
 model takes the first cycle with PSEL and PENABLE high and PREADY low as the
 first access cycle, with the address and direction of the latest setup cycle
 (0 and a read after reset).
+
+## Q8. A domain unmasked during a limiter pass
+
+The limiter section takes `domain_mask[d]` as it was in the control tick
+cycle T for the domain caps and floor detection. It does not say whether a
+current loop whose domain was masked in cycle T writes its integrator in
+cycle T + C + 6 + i when the domain is unmasked by then. The model skips the
+write, so that loop keeps its cleared integrator until the next pass.
