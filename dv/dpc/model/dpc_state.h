@@ -151,6 +151,7 @@ struct RegisterState {
   uint32_t tick_count = 0;
   bool us_tick = false;
   ApbState apb;
+  bool words_changed = false;
 };
 
 // Sense unit, one domain
@@ -240,6 +241,9 @@ struct PowerDomain {
   bool request_cur_trip = false;
   uint64_t current_average = 0;
   uint32_t current_average_copy = 0;
+  uint16_t snapshot_current = 0;
+  bool snapshot_stale = false;
+  uint8_t snapshot_k = 0;
 };
 
 struct PowerState {
@@ -255,11 +259,12 @@ struct PowerState {
   uint32_t long_copy = 0;
   uint32_t short_copy = 0;
   bool averages_done = false;
-  int update_left = 0;
+  int update_step = 0;
   uint32_t update_power = 0;
   uint64_t update_energy = 0;
   uint64_t update_long = 0;
   uint64_t update_short = 0;
+  uint64_t first_read[kMaxDomains] = {};
   uint64_t update_current[kMaxDomains] = {};
 };
 
@@ -282,6 +287,7 @@ struct LimiterState {
   bool apply = false;
   int pass_step = -1;
   bool stale[kMaxDomains] = {};
+  bool unmasked[kMaxDomains] = {};
   bool any_stale = false;
   LoopResult loop[kMaxLoops];
   uint32_t floor_count[kMaxDomains] = {};
