@@ -4,30 +4,28 @@ Each case gives the stimulus, what the specification or the reference model
 expects, what was seen, and which side is judged wrong. The tests are in
 `dv/dpc/tests/tests.txt` and run with `mrt_dpc_sim`.
 
-## 1. A transfer whose setup cycle falls before cycle 0 (model, and a gap in the specification)
+## 1. A transfer whose setup cycle falls before cycle 0 (model)
 
 Test: `dpc_reset_early_access` (listed as a known issue).
 
 Stimulus: reset for 16 cycles, then a transfer whose setup cycle is one or two
 cycles before cycle 0, while the core is still held by the reset synchronizer
-(`reset 16c 1` and `reset 16c 0` in the script): `rd ID`, and `wr CTRL 0xF01`.
+(`reset 16c 1` and `reset 16c 0` in the script): a read of ID, and writes of
+0xF01 to CTRL.
 
-Expected: the section "Reset and enable" defines a transfer whose setup cycle
-is cycle 0 and says that PREADY is low only in reset, but it does not say what
-a transfer whose setup cycle is in reset does. The requirements state that no
-port accepts a transfer while the logic behind it is in reset.
+Expected: the section "Reset and enable" (Leaving reset), since its revision
+that followed this case, says that such a transfer is not decoded: the slave
+treats its first access cycle out of reset as an access without a setup
+cycle, `apb_pready_o` and `apb_pslverr_o` are high in the next cycle, the read
+data is 0 and a write has no effect. The first version of the section did not
+say what such a transfer does.
 
-Seen: the RTL ends the transfer in cycle 1 with PSLVERR, prdata 0, and the
-write has no effect (CTRL reads 0xF00 afterwards). The model ends it in the
-same cycle without PSLVERR and returns 0x44500101 (the ID word) for both the
-read and the write; it too leaves CTRL unchanged. For the write the model
-answers with read data it never decoded from a setup cycle.
+Seen: the RTL ends the transfer in cycle 1 with PSLVERR and read data 0, and
+CTRL still reads 0xF00 afterwards, as the section says. The model ends it in
+the same cycle without PSLVERR and returns 0x44500101, the ID word, for the
+read and for the writes alike; it leaves CTRL unchanged.
 
-Judged: the model is wrong, since it completes a transfer without the
-setup cycle that the section "Registers" (Transfers) requires for the decode.
-The RTL's refusal matches the requirement. The specification should state the
-rule, for example that a transfer whose setup cycle is not in or after cycle
-0 ends with PSLVERR and no effect.
+Judged: the model is wrong.
 
 ## 2. Reset values that differ between the unit sections and the register map (specification)
 
@@ -57,6 +55,36 @@ Judged: the specification is inconsistent. One set of values must be chosen
 and the other tables corrected. The Limiter section also says that with the
 reset values every gain is 0 and the loops output 255, which does not hold for
 the register map's values.
+
+## 3. The register checker's reset assertion fires on a transient (bound checker)
+
+Tests: `dpc_d1_enable`, `dpc_reset_traffic`, `dpc_random_seed1` to
+`dpc_random_seed4_d1`, `dpc_rand_init_droop` and `dpc_rand_init_random`
+(listed as known issues).
+
+Stimulus: `rst_ni` falls in the second access cycle of a write, while
+`apb_pready_o` is high (`reset_during THR_FORCE[0] 3 2` in
+`dpc_d1_enable.apb`, and the resets in mid-transfer of `random`). With
+`--rand-init`, the first evaluation at time zero, before any clock edge.
+
+Expected: the section "Reset and enable" requires every output to be idle
+while the core is in reset. The model's outputs are idle from the evaluation
+in which `rst_ni` falls.
+
+Seen: `a_reset_quiet` in `mrt_dpc_regs_chk` (an immediate assertion in an
+`always_comb` block) fails in the evaluation in which `rst_ni` falls and the
+run stops. In the VCD, `apb_pready_o` falls at that same time step, 2,946,250
+ps in `dpc_d1_enable`, and the bench's comparison after the evaluation finds
+every output idle and equal to the model (the same tests pass with 0
+mismatches in a build without checkers). The assertion sees the flop before
+its asynchronous reset has been applied within the time step. At time zero
+with a random initial state, the synchronized reset is already low, so the
+flops take their reset only at the first clock edge, and the assertion fires
+before it.
+
+Judged: the checker is wrong, not the RTL. A deferred assertion (`assert
+final`) or a check sampled on the clock would avoid the race, and the check
+at time zero needs to wait for the first clock edge in reset.
 
 ## Weaknesses found on the way (not failures of the RTL or the model)
 
