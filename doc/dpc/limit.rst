@@ -316,5 +316,6 @@ once while the block is disabled, as the registers section describes.
      - Lowest cap.
 
 At the reset limits no error is negative, so the loops output 255 and the
-reset values give no cap while telemetry is fresh. The read-only results are each domain's cap and floor request. They read 255
-and 0 after reset and while the block is disabled.
+reset values give no cap while telemetry is fresh. The read-only results are
+each domain's cap and floor request. They read 255 and 0 after reset and
+while the block is disabled.
