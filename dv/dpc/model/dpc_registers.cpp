@@ -479,13 +479,15 @@ void registers_edge(const ModelState& current, const Pins& pins, const CycleView
   if (setup) {
     apb_next.address = pins.paddr & 0xFFF;
     apb_next.write = pins.pwrite;
+    apb_next.decoded = true;
   }
   apb_next.ready = first_access;
   apb_next.error = false;
   apb_next.read_data = 0;
   if (first_access) {
     const bool exists = register_exists(apb.address, num_domains);
-    const bool error = !exists || (apb.write && !register_writable(apb.address));
+    // A first access out of reset with no setup cycle seen is refused
+    const bool error = !apb.decoded || !exists || (apb.write && !register_writable(apb.address));
     apb_next.error = error;
     if (!error && !apb.write) {
       apb_next.read_data = read_register(current, num_domains, apb.address);

@@ -134,6 +134,7 @@ struct LogRequest {
 struct ApbState {
   uint32_t address = 0;
   bool write = false;
+  bool decoded = false;
   bool ready = false;
   bool error = false;
   uint32_t read_data = 0;
