@@ -3,8 +3,8 @@
 #
 # Usage: dv/mutants/draw.sh UNIT COUNT KIND TEST
 #
-# Draws COUNT lines of one unit's RTL (the files that rtl/mrt.f lists under
-# rtl/UNIT/) whose first operator of operators.txt is of KIND (control or
+# Draws COUNT lines of one unit's RTL (the files that rtl/mrt.f, or rtl/mrt_dpc.f
+# for a unit dpc/NAME, lists under rtl/UNIT/) whose first operator of operators.txt is of KIND (control or
 # datapath), and adds a row for each to mutants.tsv, to be caught by TEST.
 # shuf draws with a random source fixed by the unit, the kind and the number of
 # rows already in the table, so a draw can be repeated exactly. Lines that a row
@@ -34,11 +34,16 @@ esac
 [[ $count =~ ^[1-9][0-9]*$ ]] || { echo "draw: bad count $count" >&2; exit 2; }
 [ -f "$table" ] || { echo "draw: $table is missing" >&2; exit 1; }
 
-# List the unit's files
+# List the unit's files, from the droop and power controller's list for its
+# units (dpc/...)
+case $unit in
+  dpc/*) list=mrt_dpc.f ;;
+  *) list=mrt.f ;;
+esac
 mapfile -t files < <(sed -e 's#//.*##' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' \
-  "$rtl/mrt.f" | grep "^$unit/" || true)
+  "$rtl/$list" | grep "^$unit/" || true)
 if [ ${#files[@]} -eq 0 ]; then
-  echo "draw: rtl/mrt.f lists no file under rtl/$unit/" >&2
+  echo "draw: rtl/$list lists no file under rtl/$unit/" >&2
   exit 1
 fi
 for file in "${files[@]}"; do
