@@ -215,6 +215,9 @@ void Bench::compare(const char* phase) {
 
 void Bench::note_mismatch(const std::string& signal, uint64_t expected, uint64_t seen, const char* phase) {
   ++mismatch_count_;
+  auto& signal_count = mismatch_signals_[signal];
+  if (signal_count.first == 0) signal_count.second = edge_;
+  ++signal_count.first;
   if (mismatches_.size() >= kMismatchesKept) return;
   const std::string text = format("edge %llu (%s, %.3f us): %s expected 0x%llx, seen 0x%llx; last transfers: %s",
                                   static_cast<unsigned long long>(edge_), phase, now_s() * 1e6, signal.c_str(),
@@ -229,9 +232,15 @@ void Bench::report_model(const std::string& name) {
     report_.fail(name, "the reference model is not linked in this build, so nothing was scored");
     return;
   }
+  std::string signals;
+  for (const auto& entry : mismatch_signals_) {
+    signals += format("%s%s %llu from edge %llu", signals.empty() ? "; " : ", ", entry.first.c_str(),
+                      static_cast<unsigned long long>(entry.second.first),
+                      static_cast<unsigned long long>(entry.second.second));
+  }
   report_.check(name, mismatch_count_ == 0,
                 format("%llu edges compared, %llu mismatches", static_cast<unsigned long long>(edge_),
-                       static_cast<unsigned long long>(mismatch_count_)),
+                       static_cast<unsigned long long>(mismatch_count_)) + signals,
                 mismatches_);
 }
 

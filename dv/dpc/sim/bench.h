@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -122,6 +123,7 @@ class Bench {
   uint64_t apb_timeouts_ = 0;
 
   uint64_t mismatch_count_ = 0;
+  std::map<std::string, std::pair<uint64_t, uint64_t>> mismatch_signals_;
   std::vector<std::string> mismatches_;
   std::deque<std::string> transfers_;
 

@@ -48,6 +48,53 @@ bool is_one_of(const std::string& word, const char* const* list, size_t count) {
   return false;
 }
 
+// Expand "repeat NAME FROM TO" ... "end" blocks, with ${NAME} replaced by
+// each value in turn; blocks do not nest
+std::vector<std::pair<int, std::string>> expand(std::ifstream& file, std::vector<std::string>& errors) {
+  std::vector<std::pair<int, std::string>> lines;
+  std::vector<std::pair<int, std::string>> block;
+  std::string name;
+  int64_t from = 0;
+  int64_t to = -1;
+  bool inside = false;
+  std::string text;
+  int number = 0;
+  while (std::getline(file, text)) {
+    ++number;
+    std::istringstream stream(text);
+    std::string verb;
+    stream >> verb;
+    if (verb == "repeat") {
+      std::string first;
+      std::string last;
+      stream >> name >> first >> last;
+      if (inside || name.empty() || !parse_value(first, from) || !parse_value(last, to)) {
+        errors.push_back(format("line %d: repeat needs NAME FROM TO and cannot nest", number));
+      }
+      inside = true;
+      block.clear();
+      continue;
+    }
+    if (verb == "end" && inside) {
+      inside = false;
+      for (int64_t value = from; value <= to; ++value) {
+        for (const auto& line : block) {
+          std::string body = line.second;
+          const std::string key = "${" + name + "}";
+          for (auto at = body.find(key); at != std::string::npos; at = body.find(key)) {
+            body.replace(at, key.size(), std::to_string(value));
+          }
+          lines.emplace_back(line.first, body);
+        }
+      }
+      continue;
+    }
+    (inside ? block : lines).emplace_back(number, text);
+  }
+  if (inside) errors.push_back("repeat without end");
+  return lines;
+}
+
 std::vector<ScriptLine> load_script(const std::string& path, std::vector<std::string>& errors) {
   std::vector<ScriptLine> lines;
   std::ifstream file(path);
@@ -55,10 +102,9 @@ std::vector<ScriptLine> load_script(const std::string& path, std::vector<std::st
     errors.push_back("cannot open script " + path);
     return lines;
   }
-  std::string text;
-  int number = 0;
-  while (std::getline(file, text)) {
-    ++number;
+  for (const auto& source : expand(file, errors)) {
+    const int number = source.first;
+    const std::string& text = source.second;
     const auto hash = text.find('#');
     std::istringstream stream(hash == std::string::npos ? text : text.substr(0, hash));
     ScriptLine line;

@@ -86,6 +86,33 @@ Judged: the checker is wrong, not the RTL. A deferred assertion (`assert
 final`) or a check sampled on the clock would avoid the race, and the check
 at time zero needs to wait for the first clock edge in reset.
 
+## 4. A domain masked in the control tick cycle still gets its cap registered (RTL)
+
+Test: `dpc_sweep_enable` (listed as a known issue).
+
+Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
+3,000,000 under the package power of the forced telemetry, so the caps sit at
+their floor. CTRL is written to 0xD01 (domain 1 masked) and back to 0xF01 at
+every phase of the control pass. In the first failing phase the writes end at
+edges 8706 and 8709, so DOMAIN_MASK bit 1 is 0 in cycles 8706 to 8708, and the
+pass whose caps change in cycle 8719 has its control tick in cycle T = 8707
+(caps change in cycle T + C + 6 with C = 6).
+
+Expected: the section "Limiter" (Domain cap) registers the cap only of each
+enabled and unmasked domain, with `domain_mask[d]` as it was in cycle T.
+Domain 1 is masked in cycle T, so its cap keeps the 255 of the mask's clear,
+with no `cap_update_o`. The model gives this.
+
+Seen: `cap_value_o[1]` goes from 255 to 16 (its cap floor) in cycle 8719 with
+`cap_update_o[1]` high, so the RTL takes the mask of a later cycle of the
+pass. 218 output differences follow over the sweep (`cap_value_o[1]` in 200
+cycles, `cap_update_o[1]` in 10, and 8 reads).
+
+Judged: the RTL is wrong against the current text. The sentence that fixes
+the mask to cycle T was added to the section after the RTL was integrated, so
+the designer should confirm which cycle is meant and change the RTL or the
+section.
+
 ## Weaknesses found on the way (not failures of the RTL or the model)
 
 ### A non-binding loop limits the rise of a cap (limiter anti-windup)
