@@ -59,8 +59,10 @@ the register map's values.
 ## 3. The register checker's reset assertion fires on a transient (bound checker)
 
 Tests: `dpc_d1_enable`, `dpc_reset_traffic`, `dpc_random_seed1` to
-`dpc_random_seed4_d1`, `dpc_rand_init_droop` and `dpc_rand_init_random`
-(listed as known issues).
+`dpc_random_seed4_d1`, `dpc_rand_init_droop` and `dpc_rand_init_random`.
+
+Status: fixed in the checker, which now checks the outputs one edge after
+the reset falls. The eight tests pass again and are off the known issues.
 
 Stimulus: `rst_ni` falls in the second access cycle of a write, while
 `apb_pready_o` is high (`reset_during THR_FORCE[0] 3 2` in
