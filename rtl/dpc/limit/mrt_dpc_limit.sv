@@ -132,18 +132,24 @@ module mrt_dpc_limit
     end
   end
 
-  // Sample stale domains in the tick cycle
+  // Sample stale and unmasked domains in the tick cycle
+  // A domain unmasked in the middle of a pass waits for the next pass, so a
+  // pass never registers a cap or an integrator of a domain masked at its tick.
   logic [NumDomains-1:0] stale_q;
+  logic [NumDomains-1:0] in_pass_q;
   logic                  pkg_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q <= '0;
+      stale_q   <= '0;
+      in_pass_q <= '0;
     end else if (clear) begin
-      stale_q <= '0;
+      stale_q   <= '0;
+      in_pass_q <= '0;
     end else if (apply_q) begin
       for (int unsigned d = 0; d < NumDomains; d++) begin
-        stale_q[d] <= pwr_lim_meter_i[d].stale && !clear_domain[d];
+        stale_q[d]   <= pwr_lim_meter_i[d].stale && !clear_domain[d];
+        in_pass_q[d] <= !clear_domain[d];
       end
     end
   end
@@ -353,7 +359,7 @@ module mrt_dpc_limit
         floor_rise_q[d]  <= 1'b0;
         floor_count_q[d] <= '0;
         floor_loop_q[d]  <= BIND_LONG;
-      end else if (dom_cap_step) begin
+      end else if (dom_cap_step && in_pass_q[d]) begin
         cap_q[d]         <= cap_d;
         update_q[d]      <= cap_d != cap_q[d];
         floor_rise_q[d]  <= raise_floor;
@@ -376,6 +382,7 @@ module mrt_dpc_limit
   logic        [LoopW-1:0] write_loop;
   logic        [ CapW-1:0] applied;
   logic                    hold;
+  logic                    write_loop_in_pass;
   logic signed [ SumW-1:0] track_sum;
   logic        [ IntW-1:0] track;
   logic        [ IntW-1:0] integrator_d;
@@ -384,12 +391,14 @@ module mrt_dpc_limit
   assign write_loop = LoopW'(step_q - StepW'(StepWrite));
 
   always_comb begin
-    applied = pkg_cap_q;
-    hold    = pkg_hold;
+    applied            = pkg_cap_q;
+    hold               = pkg_hold;
+    write_loop_in_pass = 1'b1;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (write_loop == LoopW'(LoopCur + d)) begin
-        applied = cap_q[d];
-        hold    = stale_q[d];
+        applied            = cap_q[d];
+        hold               = stale_q[d];
+        write_loop_in_pass = in_pass_q[d];
       end
     end
   end
@@ -435,7 +444,7 @@ module mrt_dpc_limit
           integrator_q[i] <= IntReset;
         end else if (clear || clear_loop) begin
           integrator_q[i] <= IntReset;
-        end else if (write && (write_loop == LoopW'(i))) begin
+        end else if (write && write_loop_in_pass && (write_loop == LoopW'(i))) begin
           integrator_q[i] <= integrator_d;
         end
       end

@@ -30,6 +30,7 @@ void LimitModel::clear_all() {
   busy_ = false;
   step_ = 0;
   stale_.fill(false);
+  in_pass_.fill(false);
   integrator_.fill(kIntegratorReset);
   stage_.fill(Stage{});
   result_.fill(Result{});
@@ -81,7 +82,10 @@ void LimitModel::step(const LimitInputs& in) {
 
   // Stale as seen in the tick cycle
   if (apply_now) {
-    for (int d = 0; d < domains_; ++d) stale_[d] = in.stale[d] && ((in.mask >> d) & 1U);
+    for (int d = 0; d < domains_; ++d) {
+      stale_[d] = in.stale[d] && ((in.mask >> d) & 1U);
+      in_pass_[d] = (in.mask >> d) & 1U;
+    }
   }
 
   auto limit_of = [&](int loop) -> int64_t {
@@ -142,7 +146,7 @@ void LimitModel::step(const LimitInputs& in) {
       const uint32_t out_long = clip_cap(result_[0].o);
       const uint32_t out_short = clip_cap(result_[1].o);
       for (int d = 0; d < domains_; ++d) {
-        if (!((in.mask >> d) & 1U)) continue;
+        if (!((in.mask >> d) & 1U) || !in_pass_[d]) continue;
         const uint32_t out_cur = clip_cap(result_[2 + d].o);
         const uint32_t fail = stale_[d] ? s.failsafe_cap[d] : 255;
         const uint32_t bound = std::min({pkg_cap_, out_cur, s.sw_max[d], fail});
@@ -175,7 +179,7 @@ void LimitModel::step(const LimitInputs& in) {
 
     // Integrator write-back
     const int iw = step_now - (loops_ + 6);
-    if (iw >= 0 && iw < loops_) {
+    if (iw >= 0 && iw < loops_ && (iw < 2 || in_pass_[iw - 2])) {
       const uint32_t applied = iw < 2 ? pkg_cap_ : out_.cap[iw - 2];
       bool hold = false;
       if (iw < 2) {

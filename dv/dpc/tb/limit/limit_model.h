@@ -94,6 +94,7 @@ class LimitModel {
   bool busy_ = false;
   int step_ = 0;
   std::array<bool, kMaxDomains> stale_{};
+  std::array<bool, kMaxDomains> in_pass_{};
   std::array<int64_t, kMaxDomains + 2> integrator_{};
   std::array<Stage, kMaxDomains + 2> stage_{};
   std::array<Result, kMaxDomains + 2> result_{};
