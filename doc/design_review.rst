@@ -362,3 +362,89 @@ is not written yet says so.
      - low
      - None here.
      - None, listed in the known issues
+
+Droop and power controller
+--------------------------
+
+The plan of the droop and power controller was reviewed in the same way
+before its RTL was written, by a reviewer who had only the requirements and
+the plan. The plan was fixed as below, and each case has its test at the top
+level of ``mrt_dpc_sim``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 30 12
+
+   * - Id
+     - Case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - D1
+     - PREADY was held low until the block was enabled, and the enable bit is
+       written over APB, so the first write after reset never completes.
+     - high
+     - PREADY is low only in reset. Only the throttle, cap, boost, PROCHOT and
+       interrupt outputs wait for CTRL.ENABLE.
+     - ``dpc_d1_enable``, ``dpc_reset_early_access``, ``dpc_reset_traffic``
+   * - D2
+     - Domain 2 is current-limited at 150 A when its telemetry stops at
+       153 A. The frozen average keeps its error at -24 codes, its cap walks
+       to the floor and PROCHOT holds every domain. The package sum keeps a
+       stale 120 W for a domain that now draws 30 W, or the reverse lets real
+       package power reach 132 % of its limit and the energy counter count
+       short.
+     - high
+     - A stale domain's loops hold their integrators, and it takes no part in
+       floor detection or its peak-current trip. A programmed stale power
+       replaces its term in the package sum and the energy counter. The
+       fail-safe cap joins its minimum and never raises a cap.
+     - ``dpc_d2_current``, ``dpc_d2_high``, ``dpc_d2_low``, ``dpc_telem_lost``
+   * - D3
+     - With 1 mOhm of load line, telemetry lost at 150 A and the current
+       falling to 40 A, the deficit sits at -110 mV and every droop shallower
+       than that is missed. Lost at 20 A and rising to 140 A, level 3 trips
+       for the whole outage.
+     - high
+     - While stale, the load-line term uses a programmed stale current and the
+       domain's throttle request is at least a programmed stale level. Both
+       are logged.
+     - ``dpc_d3_fall``, ``dpc_d3_rise``
+   * - D4
+     - With a merge time of 4 us, event A closes and is pushed, is popped, and
+       the domain trips again inside the merge time. The merged entry cannot
+       be amended, so either a second entry or a lost peak results, and a
+       detector commit between the trips mixes two threshold sets in one
+       event.
+     - medium
+     - The entry is pushed only once the merge time has run out with no new
+       trip, and the event counts as open, for safe points and forced
+       commits, until then.
+     - ``dpc_merge_inside``, ``dpc_merge_outside`` (each with a log pop and a
+       commit between the trips), ``dpc_close_sweep``
+   * - D5
+     - The energy counter 0x0000_0007_FFFF_F000 gains 3,200,000 units. Its
+       low half is written in one cycle and its high half in the next, so a
+       read of the low word in between returns a value 2^32 units low.
+     - medium
+     - APB reads a copy whose halves are written in the same cycle after the
+       whole update, and a read of the low word captures the high word of the
+       same copy. Every split average and counter that APB can read is
+       handled the same way.
+     - ``dpc_energy_carry``, ``dpc_energy_carry_d1``
+   * - D6
+     - A sense ADC stuck at 4095 makes the deficit hugely negative, so
+       detection is off after one log entry.
+     - high
+     - A sample at code 0 or 4095 for a programmed count is handled as a lost
+       sense, with a cause of its own.
+     - ``dpc_stuck_high``, ``dpc_stuck_low``
+   * - D7
+     - One domain is current-limited while a package loop binds the others.
+       The package loops have no single applied value, so they either wind
+       up or are held by that one domain.
+     - medium
+     - A package loop's applied value is the package cap after the minimum
+       over the package loops and the rate limit, before any domain's own
+       limits.
+     - ``dpc_cur_limited``

@@ -74,7 +74,7 @@ run_one() {
   # Run the test against the copy
   local lists=("$root/dv/tests/tests.txt" "$root/dv/tests/reduced.txt")
   shopt -s nullglob
-  lists+=("$root"/dv/tb/*/tests.txt)
+  lists+=("$root"/dv/tb/*/tests.txt "$root"/dv/dpc/tests/tests.txt "$root"/dv/dpc/tb/*/tests.txt)
   shopt -u nullglob
   MRT_RTL_ROOT=$dir/rtl MRT_BUILD_ROOT=$dir/build \
     python3 "$root/dv/run_tests.py" --jobs 1 --needed-builds --only "$test_name" \
