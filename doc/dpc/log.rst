@@ -88,9 +88,39 @@ to domain d, and the last index is the package power trip.
      - package peak-power trip
      - CAUSE_PKG_POWER
 
-The log stores the entry as the source gives it and checks none of its
-fields. Each source's own section says what it puts in the time stamp,
-level, deficit and duration.
+Each source's own section says what its entry holds. The log does not store
+every request field as given. It relies on these rules of its inputs, which
+hold for every valid request:
+
+* The cause and the domain follow from the source index, as in the table
+  above. The package power trip has domain 0.
+* A request of any source other than a droop event has a duration, level and
+  deficit of 0, and its time stamp is the time base's ``now`` in the cycle of
+  the request. Every such request in one cycle therefore has the same time
+  stamp.
+
+The log stores the fields of each entry as follows. The entry of a request
+that is not valid is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Field
+     - Droop event
+     - Other sources
+   * - ``time_stamp``
+     - from the request
+     - from any valid request of the cycle that is not a droop event
+   * - ``duration``, ``level``, ``deficit``
+     - from the request
+     - 0
+   * - ``cause``, ``domain``
+     - from the source index
+     - from the source index
+
+If a request breaks these rules, the stored entry can differ from it. The
+log's bound checker asserts the rules on every valid request.
 
 Writes
 ------

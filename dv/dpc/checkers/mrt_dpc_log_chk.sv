@@ -21,6 +21,30 @@ module mrt_dpc_log_chk
   localparam int unsigned CountW = 8;
   localparam int unsigned SeqW = 32;
 
+  // Cause and domain that the source table gives each index
+  function automatic dpc_cause_e chk_cause(int unsigned source);
+    if (source == NumSources - 1) begin
+      return CAUSE_PKG_POWER;
+    end
+    case (source % SrcPerDomain)
+      SrcDroop: return CAUSE_DROOP;
+      SrcSenseLost: return CAUSE_SENSE_LOST;
+      SrcSenseStuck: return CAUSE_SENSE_STUCK;
+      SrcTelemLost: return CAUSE_TELEM_LOST;
+      SrcTelemReturned: return CAUSE_TELEM_RETURNED;
+      SrcDomCurrent: return CAUSE_DOM_CURRENT;
+      default: return CAUSE_CAP_FLOOR;
+    endcase
+  endfunction
+
+  function automatic logic [DomainIdxW-1:0] chk_domain(int unsigned source);
+    return (source == NumSources - 1) ? '0 : DomainIdxW'(source / SrcPerDomain);
+  endfunction
+
+  function automatic logic chk_is_droop(int unsigned source);
+    return source != NumSources - 1 && source % SrcPerDomain == SrcDroop;
+  endfunction
+
   logic                          chk_active_q;
   logic           [  CountW-1:0] chk_requests;
   logic                          chk_pop;
@@ -35,6 +59,7 @@ module mrt_dpc_log_chk
   dpc_log_entry_t [LogDepth-1:0] chk_fifo_d;
   logic           [    SeqW-1:0] chk_level;
   dpc_log_entry_t                chk_head;
+  logic           [   TimeW-1:0] chk_now;
 
   // Track reset as data so that the properties sample no reset pin
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,10 +122,40 @@ module mrt_dpc_log_chk
 
   assign chk_head = (chk_level != '0) ? chk_fifo_q[0] : '0;
 
+  // Take the time stamp of the lowest valid request that is not a droop event
+  always_comb begin
+    chk_now = '0;
+    for (int source = NumSources - 1; source >= 0; source--) begin
+      if (all_log_req_i[source].valid && !chk_is_droop(source)) begin
+        chk_now = all_log_req_i[source].entry.time_stamp;
+      end
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
 
   default disable iff (!rst_ni || !chk_active_q);
+
+  // Inputs: the log keeps only the time stamp and the droop fields of a request
+  for (genvar source = 0; source < NumSources; source++) begin : g_input
+    a_input_cause_domain :
+    assert property (all_log_req_i[source].valid |->
+        all_log_req_i[source].entry.cause == chk_cause(source) &&
+        all_log_req_i[source].entry.domain == chk_domain(source))
+    else $error("log request %0d has a cause or domain other than its source's", source);
+
+    if (!chk_is_droop(source)) begin : g_plain
+      a_input_plain_fields :
+      assert property (all_log_req_i[source].valid |->
+          all_log_req_i[source].entry.duration == '0 &&
+          all_log_req_i[source].entry.level == '0 &&
+          all_log_req_i[source].entry.deficit == '0 &&
+          all_log_req_i[source].entry.time_stamp == chk_now)
+      else $error("log request %0d has a field other than 0 or a time stamp other than the cycle's",
+                  source);
+    end
+  end
 
   // Level and capacity
   a_count_pushes_less_pops :
