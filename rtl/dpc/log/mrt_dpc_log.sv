@@ -163,12 +163,12 @@ module mrt_dpc_log
 
   // Store entries
   // The entries have no reset, to save area. The head reads 0 while the count
-  // is 0, so a slot is seen only after it has been written.
+  // is 0, so a slot is seen only after it has been written. The new entry of a
+  // slot that is not written is 0, so the kept entry is ORed in rather than
+  // multiplexed, which lets synthesis merge the two into one AND-OR.
   for (genvar slot = 0; slot < LogDepth; slot++) begin : g_slot
     always_ff @(posedge clk_i) begin
-      if (log_slot_write[slot]) begin
-        log_entry_q[slot] <= log_slot_entry[slot];
-      end
+      log_entry_q[slot] <= log_slot_entry[slot] | (log_slot_write[slot] ? '0 : log_entry_q[slot]);
     end
   end
 
