@@ -113,8 +113,8 @@ module mrt_dpc_log
     end
   end
 
-  // Take the time of the cycle from any valid request other than a droop event.
-  // Such requests all carry the same time stamp (see the rule on the inputs).
+  // Take the time of the cycle from the valid requests other than droop events.
+  // Their sources all stamp them with the same now, so an OR of them gives it.
   always_comb begin
     log_now = '0;
     for (int source = 0; source < NumSources; source++) begin
