@@ -48,8 +48,8 @@ DPC_HEADER_ARGS := --table sw/mrt_dpc_regs.csv --reg-pkg rtl/dpc/regs/mrt_dpc_re
 # unit testbench, then the droop and power controller's
 TEST_LISTS := dv/tests/tests.txt dv/tests/reduced.txt $(sort $(wildcard dv/tb/*/tests.txt)) \
   $(wildcard dv/dpc/tests/tests.txt) $(sort $(wildcard dv/dpc/tb/*/tests.txt))
-KNOWN_ISSUES := dv/tests/known_issues.txt
-RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --known-issues $(KNOWN_ISSUES)
+KNOWN_ISSUES := dv/tests/known_issues.txt dv/dpc/tests/known_issues.txt
+RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) $(addprefix --known-issues ,$(KNOWN_ISSUES))
 
 LINT_DIR := $(MRT_BUILD_ROOT)/lint
 COVERAGE_DIR := $(MRT_BUILD_ROOT)/coverage

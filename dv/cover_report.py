@@ -17,6 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 LABEL_PATTERN = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 DATA_PATTERN = re.compile(r"^C '(.*)' (\d+)$")
+COVER_PATTERN = re.compile(r"\bcover\s+property\b")
 
 
 def read_points(sources):
@@ -26,6 +27,10 @@ def read_points(sources):
         for number, line in enumerate(path.read_text().splitlines(), start=1):
             match = LABEL_PATTERN.match(line)
             if not match:
+                # A point whose label is not on its own line would be missed
+                if COVER_PATTERN.search(line.split("//")[0]):
+                    raise SystemExit(f"cover: {path.name}:{number}: a cover property needs its "
+                                     f"label on the same line")
                 continue
             label = match.group(1)
             if label in points:

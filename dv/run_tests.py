@@ -142,7 +142,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1200,
                         help="default wall-clock time-out of a test, seconds")
-    parser.add_argument("--known-issues", type=Path)
+    parser.add_argument("--known-issues", type=Path, action="append", default=[],
+                        help="known-issue list (repeatable)")
     parser.add_argument("--only", action="append", default=[],
                         help="run only this test (repeatable)")
     parser.add_argument("--needed-builds", action="store_true",
@@ -159,7 +160,9 @@ def main():
     log_dir = args.log_dir or Path(env["MRT_BUILD_ROOT"]) / "tests"
     log_dir = log_dir if log_dir.is_absolute() else ROOT / log_dir
     log_dir.mkdir(parents=True, exist_ok=True)
-    known = parse_known(args.known_issues)
+    known = {}
+    for path in args.known_issues:
+        known.update(parse_known(path))
 
     # Read the lists and pick the tests
     plan = []
@@ -264,7 +267,8 @@ def main():
     for name in known_failed:
         print(f"known issue, still failing: {name} ({known[name]})")
     for name in known_passed:
-        print(f"known issue, now passing: {name} (take it off {args.known_issues})")
+        lists = " or ".join(str(path) for path in args.known_issues)
+        print(f"known issue, now passing: {name} (take it off {lists})")
     if known_failed or known_passed:
         print(f"{len(known_failed) + len(known_passed)} known issues: "
               f"{len(known_failed)} failed, {len(known_passed)} passed")

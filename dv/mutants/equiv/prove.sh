@@ -30,6 +30,14 @@ scope=$(awk -F'\t' -v id="$id" '$1 == id' "$scopes")
 IFS=$'\t' read -r _ unit keep <<< "$scope"
 [ "$keep" = "-" ] && keep=""
 
+# Pick the block of the row: the droop and power controller's units are
+# named dpc/...
+row_unit=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
+case $row_unit in
+  dpc/*) design=mrt_dpc_top list=mrt_dpc.f ;;
+  *) design=mrt_top list=mrt.f ;;
+esac
+
 # Apply the change to a copy
 rm -rf "$work"
 mkdir -p "$work"
@@ -45,37 +53,37 @@ if [ -n "$flop" ]; then
 fi
 
 # Find the module of the unit
-top=mrt_top
+top=$design
 if [ "$unit" != "-" ]; then
-  top=$(yosys -p "read_slang --keep-hierarchy -F $root/rtl/mrt.f --top mrt_top; hierarchy -top mrt_top; ls" 2>&1 \
-    | awk -v path="\$mrt_top.$unit" '{ n = length(path) } substr($1, length($1) - n + 1) == path { print $1 }')
-  [ "$(printf '%s\n' "$top" | grep -c .)" -eq 1 ] || fail "no single instance $unit in mrt_top"
+  top=$(yosys -p "read_slang --keep-hierarchy -F $root/rtl/$list --top $design; hierarchy -top $design; ls" 2>&1 \
+    | awk -v path="\$$design.$unit" '{ n = length(path) } substr($1, length($1) - n + 1) == path { print $1 }')
+  [ "$(printf '%s\n' "$top" | grep -c .)" -eq 1 ] || fail "no single instance $unit in $design"
   echo "equiv $id: scope is the unit $unit ($top)"
 else
-  echo "equiv $id: scope is mrt_top with ${keep} kept, every other instance cut at its ports"
+  echo "equiv $id: scope is $design with ${keep} kept, every other instance cut at its ports"
 fi
 echo "equiv $id: left unmatched: ${flop:-nothing}"
 
 # Read one side, start it in the state after reset and narrow it to the scope
 read_side() {
-  local rtl=$1 side=$2 selection="* mrt_top %d *\$mrt_top.u_rst_sync %d" instance
+  local rtl=$1 side=$2 selection="* $design %d *\$$design.u_rst_sync %d" instance
   for instance in $keep; do
-    selection="$selection *\$mrt_top.$instance %d"
+    selection="$selection *\$$design.$instance %d"
   done
-  echo "read_slang --keep-hierarchy -F $rtl/mrt.f --top mrt_top"
-  echo "hierarchy -top mrt_top"
+  echo "read_slang --keep-hierarchy -F $rtl/$list --top $design"
+  echo "hierarchy -top $design"
   echo "proc"
   echo "memory_map"
   echo "opt_clean"
   echo "sim -clock clk_i -resetn rst_ni -rstlen 2 -n 2 -w"
-  if [ "$top" = mrt_top ]; then
+  if [ "$top" = "$design" ]; then
     echo "select $selection"
     echo "write_rtlil -selected $work/cut_$side.il"
     echo "select -clear"
     echo "setattr -mod -set keep_hierarchy 1 $selection"
     echo "flatten"
-    echo "expose -evert mrt_top/c:* mrt_top/t:\$* %d"
-    echo "hierarchy -top mrt_top"
+    echo "expose -evert $design/c:* $design/t:\$* %d"
+    echo "hierarchy -top $design"
   else
     echo "hierarchy -top $top"
     echo "rename $top ${top%%\$*}"
@@ -125,7 +133,7 @@ status=0
 (cd "$work" && TMPDIR=/tmp eqy -f -d "$work/eqy" "$work/$id.eqy" > "$work/eqy.log" 2>&1) || status=$?
 compared=$(cat "$work"/eqy/partitions/*.sv 2> /dev/null | grep -c '^ *miter_cmp_prop #(' || true)
 inducted=$(cat "$work"/eqy/strategies/*/induction/*/logfile.txt 2> /dev/null | grep -c "successful proof by k-induction" || true)
-if [ "$top" = mrt_top ] && ! same_cut; then
+if [ "$top" = "$design" ] && ! same_cut; then
   fail "an instance cut at its ports differs between the two sides, so it must be kept"
 fi
 if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/eqy.log" \
