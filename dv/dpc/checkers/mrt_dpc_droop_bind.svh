@@ -10,6 +10,7 @@ bind mrt_dpc_droop_domain mrt_dpc_droop_chk #(
     .judge_i    (judge_i),
     .health_i   (health_i),
     .tripped_q  (tripped_q),
+    .count_q    (count_q),
     .blanked    (blanked),
     .level_q3_o (level_q3_o),
     .open_o     (open_o),

@@ -12,6 +12,7 @@ module mrt_dpc_droop_chk
     input dpc_judge_t                    judge_i,
     input dpc_health_t                   health_i,
     input logic          [NumLevels-1:0] tripped_q,
+    input logic          [NumLevels-1:0][FiltW-1:0] count_q,
     input logic                          blanked,
     input logic          [   LevelW-1:0] level_q3_o,
     input logic                          open_o,
@@ -29,6 +30,30 @@ module mrt_dpc_droop_chk
       chk_active_q <= 1'b1;
     end
   end
+
+  // Count clock edges in reset
+  // The reset check waits for one edge in reset, because the flops take an
+  // asynchronous reset only after the evaluation in which the reset falls, and
+  // from a random start they take it at the first edge.
+  logic [1:0] chk_reset_edges_q;
+
+  initial chk_reset_edges_q = '0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      chk_reset_edges_q <= '0;
+    end else if (chk_reset_edges_q != 2'd3) begin
+      chk_reset_edges_q <= chk_reset_edges_q + 2'd1;
+    end
+  end
+
+  // Detector state in reset
+  a_reset_clear :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      (!rst_ni && chk_reset_edges_q != '0) |->
+      (tripped_q == '0 && count_q == '0 && !open_o && level_q3_o == '0 &&
+       counters_o == '0 && !log_event_o.valid))
+  else $error("droop detector state not clear in reset");
 
   default clocking @(posedge clk_i);
   endclocking
