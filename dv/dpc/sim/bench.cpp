@@ -76,6 +76,7 @@ void Bench::assert_reset() {
   // The first fall of rst_ni finds the synchronized reset already low from
   // the initial state, so the design takes its reset at the first clock edge
   if (edge_ > 0) compare("reset");
+  previous_ = outputs_;
 }
 
 void Bench::release_reset(const ApbTransfer* first_access, int first_drives) {
@@ -176,6 +177,7 @@ void Bench::cycle() {
   dut_->eval(inputs_, outputs_, edge_ * kClockPeriodPs);
   if (dut_->stopped()) throw DesignStopped(format("the design stopped itself at edge %llu", static_cast<unsigned long long>(edge_)));
   compare("edge");
+  check_port_rules();
 
   EdgeView view;
   view.edge = edge_;
@@ -211,6 +213,32 @@ void Bench::compare(const char* phase) {
   }
   if (expected.prochot_n != outputs_.prochot_n) note_mismatch("prochot_no", expected.prochot_n, outputs_.prochot_n, phase);
   if (expected.irq != outputs_.irq) note_mismatch("irq_o", expected.irq, outputs_.irq, phase);
+}
+
+// A strobe only with a new cap, and every new cap other than the 255 of a
+// clear with its strobe
+void Bench::check_port_rules() {
+  for (int domain = 0; domain < domains_; ++domain) {
+    const bool changed = outputs_.cap_value[domain] != previous_.cap_value[domain];
+    const bool strobe = outputs_.cap_update[domain];
+    ++rule_checks_;
+    if ((strobe && !changed) || (changed && !strobe && outputs_.cap_value[domain] != kCapNone)) {
+      ++rule_miss_count_;
+      if (rule_misses_.size() < kMismatchesKept) {
+        rule_misses_.push_back(format("edge %llu: domain %d cap %u to %u with cap_update_o %d",
+                                      static_cast<unsigned long long>(edge_), domain, previous_.cap_value[domain],
+                                      outputs_.cap_value[domain], strobe ? 1 : 0));
+      }
+    }
+  }
+  previous_ = outputs_;
+}
+
+void Bench::report_port_rules(const std::string& name) {
+  report_.check(name, rule_miss_count_ == 0,
+                format("%llu domain-cycles checked, %llu broken", static_cast<unsigned long long>(rule_checks_),
+                       static_cast<unsigned long long>(rule_miss_count_)),
+                rule_misses_);
 }
 
 void Bench::note_mismatch(const std::string& signal, uint64_t expected, uint64_t seen, const char* phase) {

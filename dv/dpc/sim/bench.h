@@ -96,6 +96,9 @@ class Bench {
   bool has_model() const { return static_cast<bool>(model_); }
   uint64_t model_mismatches() const { return mismatch_count_; }
   void report_model(const std::string& name = "reference model");
+
+  // Cap strobe rules checked at the ports, apart from the model
+  void report_port_rules(const std::string& name = "cap strobe rules");
   std::string recent_transfers() const;
 
  private:
@@ -126,10 +129,15 @@ class Bench {
   std::map<std::string, std::pair<uint64_t, uint64_t>> mismatch_signals_;
   std::vector<std::string> mismatches_;
   std::deque<std::string> transfers_;
+  DutOutputs previous_;
+  uint64_t rule_checks_ = 0;
+  std::vector<std::string> rule_misses_;
+  uint64_t rule_miss_count_ = 0;
 
   void cycle();
   void drive_inputs();
   void compare(const char* phase);
+  void check_port_rules();
   void note_mismatch(const std::string& signal, uint64_t expected, uint64_t seen, const char* phase);
   void remember(const ApbTransfer& transfer);
   ApbTransfer apb_transfer(const ApbTransfer& request);

@@ -238,6 +238,7 @@ int run_random(const Options& options) {
   report.check("random stimulus reached the outputs", activity.level_changes > 0 && activity.prochot_edges > 0,
                format("%llu throttle changes, %llu PROCHOT rises", static_cast<unsigned long long>(activity.level_changes),
                       static_cast<unsigned long long>(activity.prochot_edges)));
+  bench.report_port_rules();
   bench.report_model();
   return report.finish();
 }

@@ -241,6 +241,7 @@ void Scenario::finish_checks(const std::string& tag) {
                   format("%llu accesses, %zu refused or timed out", static_cast<unsigned long long>(accesses_),
                          access_misses_.size()),
                   access_misses_);
+    bench_->report_port_rules("cap strobe rules" + tag);
     bench_->report_model("reference model" + tag);
   }
 }
