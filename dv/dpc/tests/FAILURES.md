@@ -27,6 +27,9 @@ read and for the writes alike; it leaves CTRL unchanged.
 
 Judged: the model is wrong.
 
+Status: fixed in the model, which now refuses a first access with no setup
+cycle seen; the test passes and is off the known issues.
+
 ## 2. Reset values that differ between the unit sections and the register map (specification)
 
 Test: `dpc_register_map` reads every register after reset. It passes, because
@@ -114,6 +117,37 @@ Judged: the RTL is wrong against the current text. The sentence that fixes
 the mask to cycle T was added to the section after the RTL was integrated, so
 the designer should confirm which cycle is meant and change the RTL or the
 section.
+
+Status: fixed in the RTL, which now registers caps and integrators only of
+domains unmasked at the control tick. The cap differences are gone from
+`dpc_sweep_enable`; the test still fails on case 5.
+
+## 5. The current average of a domain masked during an update (RTL or specification)
+
+Test: `dpc_sweep_enable` (listed as a known issue).
+
+Stimulus: as in case 4, with telemetry of domain 1 forced to 1600 and 1400
+codes, CUR_AVG_K 6 and TICK.DIV 39, so an update runs every 40 cycles. In the
+first failing phase CTRL is written to 0xD01 at edge 11936 and back to 0xF01
+at edge 11939, so domain 1 is masked for three cycles, and DOM_CUR_AVG[1] is
+read 300 cycles later.
+
+Expected: the section "Power meter" (Enable and domain mask) clears every flop
+that belongs to a masked domain, the averages and their copies included, and
+gives the clear priority over every other update. The model reads 146 (0x92),
+which is seven updates from 0 (1400 x (1 - (63/64)^7)): the update that was
+running while the domain was masked adds nothing.
+
+Seen: the RTL reads 165 (0xA5), eight updates from 0. The update in flight
+during the mask still moves the cleared average one step toward the 1,400
+codes of a snapshot that was taken before the mask. This happens in 8 of the
+90 phases of the sweep.
+
+Judged: the section does not say whether the snapshot of a domain's current
+(taken at the tick, see Energy and averages) belongs to the domain and is
+cleared by its mask. Read as written, it is a flop of domain d, so the model
+is right and the RTL wrong. The designer should state the rule for a domain
+masked or unmasked during an update and align the RTL or the model with it.
 
 ## Weaknesses found on the way (not failures of the RTL or the model)
 
