@@ -6,7 +6,7 @@ expects, what was seen, and which side is judged wrong. The tests are in
 
 ## 1. A transfer whose setup cycle falls before cycle 0 (model)
 
-Test: `dpc_reset_early_access` (listed as a known issue).
+Test: `dpc_reset_early_access`.
 
 Stimulus: reset for 16 cycles, then a transfer whose setup cycle is one or two
 cycles before cycle 0, while the core is still held by the reset synchronizer
@@ -59,6 +59,9 @@ and the other tables corrected. The Limiter section also says that with the
 reset values every gain is 0 and the loops output 255, which does not hold for
 the register map's values.
 
+Status: fixed in the specification. The unit sections no longer give reset
+values and refer to the section "Registers" for them.
+
 ## 3. The register checker's reset assertion fires on a transient (bound checker)
 
 Tests: `dpc_d1_enable`, `dpc_reset_traffic`, `dpc_random_seed1` to
@@ -93,7 +96,7 @@ at time zero needs to wait for the first clock edge in reset.
 
 ## 4. A domain masked in the control tick cycle still gets its cap registered (RTL)
 
-Test: `dpc_sweep_enable` (listed as a known issue).
+Test: `dpc_sweep_enable`.
 
 Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
 3,000,000 under the package power of the forced telemetry, so the caps sit at
