@@ -304,7 +304,6 @@ ApbTransfer Bench::apb_transfer(const ApbTransfer& request) {
   while (!apb_.idle()) {
     if (in_reset()) break;
     if (edge_ - start > kApbTimeoutEdges) {
-      ++apb_timeouts_;
       apb_.abort(inputs_);
       remember(apb_.result());
       break;

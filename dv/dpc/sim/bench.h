@@ -67,7 +67,6 @@ class Bench {
   // Register access, blocking in simulated time
   ApbTransfer apb_read(uint32_t address);
   ApbTransfer apb_write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
-  uint64_t apb_timeouts() const { return apb_timeouts_; }
 
   // Register access that runs while the caller steps time itself
   void apb_start(const ApbTransfer& transfer);
@@ -93,8 +92,6 @@ class Bench {
 
   // Reference model and its score
   ReferenceModel* model() { return model_.get(); }
-  bool has_model() const { return static_cast<bool>(model_); }
-  uint64_t model_mismatches() const { return mismatch_count_; }
   void report_model(const std::string& name = "reference model");
 
   // Cap strobe rules checked at the ports, apart from the model
@@ -123,7 +120,6 @@ class Bench {
   bool first_pending_ = false;
   int first_countdown_ = 0;
   ApbTransfer first_access_;
-  uint64_t apb_timeouts_ = 0;
 
   uint64_t mismatch_count_ = 0;
   std::map<std::string, std::pair<uint64_t, uint64_t>> mismatch_signals_;

@@ -57,8 +57,6 @@ class LinkedModel : public ReferenceModel {
   }
 
   uint64_t energy() const override { return model_.energy(); }
-  int detector_level(int domain) const override { return static_cast<int>(model_.detector_level(domain)); }
-  uint64_t cycles_since_reset() const override { return model_.cycles(); }
 
  private:
   dpc::Model model_;

@@ -28,10 +28,9 @@ class ReferenceModel {
   virtual void edge(const DutInputs& pins) = 0;
   virtual const DutOutputs& outputs() const = 0;
 
+  // Entries that the model's log wrote since reset, and its live energy
   virtual std::vector<ModelLogEntry> log_entries() const = 0;
   virtual uint64_t energy() const = 0;
-  virtual int detector_level(int domain) const = 0;
-  virtual uint64_t cycles_since_reset() const = 0;
 };
 
 // Returns nullptr and a reason when the model is not linked in this build

@@ -141,8 +141,6 @@ Options parse_options(int argc, char** argv) {
       options.until_s = parse_time(value());
     } else if (word == "--vcd") {
       options.vcd_path = value();
-    } else if (word == "--quiet") {
-      options.quiet = true;
     } else if (word == "--load") {
       options.load = parse_range(value(), word);
       options.load_given = true;
@@ -169,8 +167,6 @@ Options parse_options(int argc, char** argv) {
       options.tel_gain = parse_double(value(), word);
     } else if (word == "--tel-offset") {
       options.tel_offset_a = parse_double(value(), word);
-    } else if (word == "--no-response") {
-      options.response = false;
     } else if (word == "--ratio") {
       options.ratio = parse_double(value(), word);
     } else if (word == "--case") {
@@ -202,8 +198,7 @@ std::string usage_text() {
          "options: --seed N  --domains 1|4  --rand-init SEED  --watchdog CYCLES  --until T  --vcd FILE\n"
          "         --load A[:B]  --at T  --ramp T  --domain N  --vid V  --rll MOHM  --noise LSB\n"
          "         --adc-latency N  --tel-period N  --tel-window N  --tel-gain G  --tel-offset A\n"
-         "         --no-response  --ratio R  --case NAME  --inject SPEC  --set REG[.FIELD]=VALUE\n"
-         "         --transfers N  --quiet\n";
+         "         --ratio R  --case NAME  --inject SPEC  --set REG[.FIELD]=VALUE  --transfers N\n";
 }
 
 }  // namespace dpc::sim

@@ -44,7 +44,6 @@ struct Options {
   uint64_t watchdog_cycles = 0;
   double until_s = 0.0;
   std::string vcd_path;
-  bool quiet = false;
 
   // Processor load, amperes of demand per domain, and where the step lands
   Range load{};
@@ -65,7 +64,6 @@ struct Options {
   double tel_offset_a = 0.0;
 
   // Command settings
-  bool response = true;
   double ratio = 1.2;
   std::string scenario;
   std::vector<FaultSpec> faults;

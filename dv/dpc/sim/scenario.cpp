@@ -241,6 +241,17 @@ void Scenario::finish_checks(const std::string& tag) {
                   format("%llu accesses, %zu refused or timed out", static_cast<unsigned long long>(accesses_),
                          access_misses_.size()),
                   access_misses_);
+    if (ReferenceModel* model = bench_->model()) {
+      const auto entries = model->log_entries();
+      std::string causes;
+      int counts[9] = {};
+      for (const auto& entry : entries) ++counts[entry.cause >= 0 && entry.cause <= 8 ? entry.cause : 0];
+      for (int cause = 1; cause <= 8; ++cause) {
+        if (counts[cause] > 0) causes += format("%s%d of cause %d", causes.empty() ? "" : ", ", counts[cause], cause);
+      }
+      report_.note(format("model%s: %zu log entries written since the last reset (%s), energy %s", tag.c_str(),
+                          entries.size(), causes.empty() ? "none" : causes.c_str(), hex(model->energy()).c_str()));
+    }
     bench_->report_port_rules("cap strobe rules" + tag);
     bench_->report_model("reference model" + tag);
   }
