@@ -67,7 +67,6 @@ class Bench {
   // Register access, blocking in simulated time
   ApbTransfer apb_read(uint32_t address);
   ApbTransfer apb_write(uint32_t address, uint32_t data, uint32_t strobe = 0xF);
-  uint64_t apb_timeouts() const { return apb_timeouts_; }
 
   // Register access that runs while the caller steps time itself
   void apb_start(const ApbTransfer& transfer);
@@ -93,9 +92,10 @@ class Bench {
 
   // Reference model and its score
   ReferenceModel* model() { return model_.get(); }
-  bool has_model() const { return static_cast<bool>(model_); }
-  uint64_t model_mismatches() const { return mismatch_count_; }
   void report_model(const std::string& name = "reference model");
+
+  // Cap strobe rules checked at the ports, apart from the model
+  void report_port_rules(const std::string& name = "cap strobe rules");
   std::string recent_transfers() const;
 
  private:
@@ -120,16 +120,20 @@ class Bench {
   bool first_pending_ = false;
   int first_countdown_ = 0;
   ApbTransfer first_access_;
-  uint64_t apb_timeouts_ = 0;
 
   uint64_t mismatch_count_ = 0;
   std::map<std::string, std::pair<uint64_t, uint64_t>> mismatch_signals_;
   std::vector<std::string> mismatches_;
   std::deque<std::string> transfers_;
+  DutOutputs previous_;
+  uint64_t rule_checks_ = 0;
+  std::vector<std::string> rule_misses_;
+  uint64_t rule_miss_count_ = 0;
 
   void cycle();
   void drive_inputs();
   void compare(const char* phase);
+  void check_port_rules();
   void note_mismatch(const std::string& signal, uint64_t expected, uint64_t seen, const char* phase);
   void remember(const ApbTransfer& transfer);
   ApbTransfer apb_transfer(const ApbTransfer& request);

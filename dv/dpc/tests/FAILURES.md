@@ -6,7 +6,7 @@ expects, what was seen, and which side is judged wrong. The tests are in
 
 ## 1. A transfer whose setup cycle falls before cycle 0 (model)
 
-Test: `dpc_reset_early_access` (listed as a known issue).
+Test: `dpc_reset_early_access`.
 
 Stimulus: reset for 16 cycles, then a transfer whose setup cycle is one or two
 cycles before cycle 0, while the core is still held by the reset synchronizer
@@ -26,6 +26,9 @@ the same cycle without PSLVERR and returns 0x44500101, the ID word, for the
 read and for the writes alike; it leaves CTRL unchanged.
 
 Judged: the model is wrong.
+
+Status: fixed in the model, which now refuses a first access with no setup
+cycle seen; the test passes and is off the known issues.
 
 ## 2. Reset values that differ between the unit sections and the register map (specification)
 
@@ -55,6 +58,9 @@ Judged: the specification is inconsistent. One set of values must be chosen
 and the other tables corrected. The Limiter section also says that with the
 reset values every gain is 0 and the loops output 255, which does not hold for
 the register map's values.
+
+Status: fixed in the specification. The unit sections no longer give reset
+values and refer to the section "Registers" for them.
 
 ## 3. The register checker's reset assertion fires on a transient (bound checker)
 
@@ -90,7 +96,7 @@ at time zero needs to wait for the first clock edge in reset.
 
 ## 4. A domain masked in the control tick cycle still gets its cap registered (RTL)
 
-Test: `dpc_sweep_enable` (listed as a known issue).
+Test: `dpc_sweep_enable`.
 
 Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
 3,000,000 under the package power of the forced telemetry, so the caps sit at
@@ -114,6 +120,37 @@ Judged: the RTL is wrong against the current text. The sentence that fixes
 the mask to cycle T was added to the section after the RTL was integrated, so
 the designer should confirm which cycle is meant and change the RTL or the
 section.
+
+Status: fixed in the RTL, which now registers caps and integrators only of
+domains unmasked at the control tick. The cap differences are gone from
+`dpc_sweep_enable`; the test still fails on case 5.
+
+## 5. The current average of a domain masked during an update (RTL or specification)
+
+Test: `dpc_sweep_enable` (listed as a known issue).
+
+Stimulus: as in case 4, with telemetry of domain 1 forced to 1600 and 1400
+codes, CUR_AVG_K 6 and TICK.DIV 39, so an update runs every 40 cycles. In the
+first failing phase CTRL is written to 0xD01 at edge 11936 and back to 0xF01
+at edge 11939, so domain 1 is masked for three cycles, and DOM_CUR_AVG[1] is
+read 300 cycles later.
+
+Expected: the section "Power meter" (Enable and domain mask) clears every flop
+that belongs to a masked domain, the averages and their copies included, and
+gives the clear priority over every other update. The model reads 146 (0x92),
+which is seven updates from 0 (1400 x (1 - (63/64)^7)): the update that was
+running while the domain was masked adds nothing.
+
+Seen: the RTL reads 165 (0xA5), eight updates from 0. The update in flight
+during the mask still moves the cleared average one step toward the 1,400
+codes of a snapshot that was taken before the mask. This happens in 8 of the
+90 phases of the sweep.
+
+Judged: the section does not say whether the snapshot of a domain's current
+(taken at the tick, see Energy and averages) belongs to the domain and is
+cleared by its mask. Read as written, it is a flop of domain d, so the model
+is right and the RTL wrong. The designer should state the rule for a domain
+masked or unmasked during an update and align the RTL or the model with it.
 
 ## Weaknesses found on the way (not failures of the RTL or the model)
 
