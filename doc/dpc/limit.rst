@@ -202,20 +202,37 @@ Anti-windup
 -----------
 
 Each loop has an applied value: the package cap for loops 0 and 1, and the
-domain's cap for loop 2 + *d*. Loop *i* writes its integrator in cycle
-*T+C+6+i*, one loop per cycle, so the last write is in cycle *T+2C+5*:
+domain's cap for loop 2 + *d*, both as they are in the loop's write cycle. A
+loop may keep an output of up to one raise step above its applied value, so a
+cap can rise by ``raise_step`` at the next tick once the loop that held it
+lets go. Loop *i* writes its integrator in cycle *T+C+6+i*, one loop per
+cycle, so the last write is in cycle *T+2C+5*:
 
 .. code-block:: text
 
-   if held:                  I = I             (unchanged)
-   else if o == applied:     I = icand
-   else:                     I = clip(applied x 2^16 - p, 0, 2^24 - 1)
+   target = min(255, applied + raise_step)       formed in 9 bits
 
-A loop whose output is the applied value integrates. Every other loop, whether
-it lost the minimum, was cut by the rate limit or the floor, or lies outside 0
-to 255, has its integrator set so that its output with the same proportional
-term equals the applied value. Note that ``o`` is compared before its clip to
-0 to 255, so a loop that saturates the cap range is pulled back as well.
+   if held:                I = I                  (unchanged)
+   else if o < applied:    I = clip(applied x 2^16 - p, 0, 2^24 - 1)
+   else if o > target:     I = clip(target  x 2^16 - p, 0, 2^24 - 1)
+   else:                   I = icand
+
+``o`` and ``p`` are the loop's values of this pass, and ``o`` is compared as
+the 17-bit signed value before its clip to 0 to 255. Both products with 2^16
+are exact, and each difference is formed in 33-bit signed arithmetic before
+its clip. ``raise_step`` is the live value of the write cycle, the same that
+the pass uses for the caps.
+
+A loop whose output lies from its applied value to ``target`` integrates,
+which includes the loop that set the cap. A loop above ``target``, because it
+lost the minimum, was cut by the rate limit or lies above 255, is pulled back
+so that its output with the same proportional term equals ``target``. A loop
+below its applied value, because it was cut by the floor or lies below 0, is
+pulled back to the applied value. After every write that is not held, the
+loop's output with the same ``p`` therefore lies from the applied value to
+``target``, unless the integrator was clipped at 0 or at 2^24 - 1, so no loop
+winds up by more than one raise step. With a ``raise_step`` of 0 every loop
+that does not set the cap is pulled back to the applied value.
 
 A loop is held in these cases:
 

@@ -261,9 +261,9 @@ operands with the carry or borrow registered between halves:
        the cycle.
 
 The energy job takes *P* in place of ``x << 20``, 0 in place of the
-subtracted average and a shift of 0, so its sum is ``energy + P``. A
-live value changes between these reads only when it is cleared by the enable
-or the domain mask, and then each stage uses what it reads. The live values
+subtracted average and a shift of 0, so its sum is ``energy + P``. No live
+value is written during an update except by its own job, so every job gives
+exactly the arithmetic above on the live values of cycle *t*. The live values
 are internal, so only the copies are seen:
 
 .. list-table::
@@ -289,6 +289,21 @@ them are written at the one edge that ends cycle *t+N+7*. A tick in cycles
 *t+1* to *t+N+7* is ignored and adds nothing to the energy. If you need an
 exact energy, keep ``tick_div`` at ``NumDomains + 7`` or above. The reset
 value of ``tick_div`` is far above that.
+
+Clear during an update
+~~~~~~~~~~~~~~~~~~~~~~
+
+A clear cancels the work in flight of what it clears, so nothing of a cleared
+domain is written after its clear:
+
+* A cycle with ``enable`` at 0 in cycles *t* to *t+N+7* abandons the update.
+  No copy is written, ``pwr_lim_avg_done_o`` stays low, and the first tick
+  after the enable returns starts a new update.
+* If ``domain_mask[d]`` is 0 in any cycle from *t* to *t+N+7*, the update
+  writes nothing of domain *d*. Its current average stays at the cleared value
+  0, and its copy reads 0 from the cycle after the clear and after the update.
+  The other jobs, the package copies and the copies of the other domains are
+  written as usual.
 
 Reads during an update
 ~~~~~~~~~~~~~~~~~~~~~~

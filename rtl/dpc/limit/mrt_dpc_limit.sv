@@ -73,6 +73,15 @@ module mrt_dpc_limit
     return (a < b) ? a : b;
   endfunction
 
+  function automatic logic [IntW-1:0] clip_integrator(input logic signed [SumW-1:0] sum);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > IntMax) begin
+      return IntMax[IntW-1:0];
+    end
+    return sum[IntW-1:0];
+  endfunction
+
   // Bound a rise, formed in 9 bits
   function automatic logic [CapW-1:0] raise_bound(input logic [CapW-1:0] cap,
                                                   input logic [CapW-1:0] step);
@@ -276,8 +285,24 @@ module mrt_dpc_limit
     end
   end
 
+  // Register the package cap plus the raise step
+  // The sum is registered a cycle after its cap to keep one add in the
+  // write-back stage, and it is cleared with its cap at the same edge.
+  logic [CapW-1:0] pkg_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkg_target_q <= CapNone;
+    end else if (clear) begin
+      pkg_target_q <= CapNone;
+    end else begin
+      pkg_target_q <= raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step);
+    end
+  end
+
   // Set domain caps and detect floors
   logic  [NumDomains-1:0][       CapW-1:0] cap_q;
+  logic  [NumDomains-1:0][       CapW-1:0] target_q;
   logic  [NumDomains-1:0]                  update_q;
   logic  [NumDomains-1:0]                  floor_q;
   logic  [NumDomains-1:0]                  floor_rise_q;
@@ -375,57 +400,78 @@ module mrt_dpc_limit
         floor_rise_q[d] <= 1'b0;
       end
     end
+
+    // Register the cap plus the raise step
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        target_q[d] <= CapNone;
+      end else if (clear || clear_domain[d]) begin
+        target_q[d] <= CapNone;
+      end else begin
+        target_q[d] <= raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step);
+      end
+    end
   end
 
   // Write back one integrator per cycle
   logic                    write;
   logic        [LoopW-1:0] write_loop;
   logic        [ CapW-1:0] applied;
+  logic        [ CapW-1:0] target;
   logic                    hold;
   logic                    write_loop_in_pass;
-  logic signed [ SumW-1:0] track_sum;
-  logic        [ IntW-1:0] track;
+  logic signed [ OutW-1:0] write_out;
+  logic signed [PropW-1:0] write_prop;
+  logic signed [ SumW-1:0] track_low_sum;
+  logic signed [ SumW-1:0] track_high_sum;
+  logic        [ IntW-1:0] track_low;
+  logic        [ IntW-1:0] track_high;
   logic        [ IntW-1:0] integrator_d;
 
   assign write = busy_q && (step_q >= StepW'(StepWrite));
   assign write_loop = LoopW'(step_q - StepW'(StepWrite));
+  assign write_out = result_out_q[write_loop];
+  assign write_prop = result_prop_q[write_loop];
 
   always_comb begin
     applied            = pkg_cap_q;
+    target             = pkg_target_q;
     hold               = pkg_hold;
     write_loop_in_pass = 1'b1;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (write_loop == LoopW'(LoopCur + d)) begin
         applied            = cap_q[d];
+        target             = target_q[d];
         hold               = stale_q[d];
         write_loop_in_pass = in_pass_q[d];
       end
     end
   end
 
-  assign track_sum = $signed(
+  // Form both pull-back values in parallel, one add each
+  assign track_low_sum = $signed(
       {{(SumW - IntW) {1'b0}}, applied, {IntFracW{1'b0}}}
   ) - $signed(
-      {result_prop_q[write_loop][PropW-1], result_prop_q[write_loop]}
+      {write_prop[PropW-1], write_prop}
   );
+  assign track_high_sum = $signed(
+      {{(SumW - IntW) {1'b0}}, target, {IntFracW{1'b0}}}
+  ) - $signed(
+      {write_prop[PropW-1], write_prop}
+  );
+  assign track_low = clip_integrator(track_low_sum);
+  assign track_high = clip_integrator(track_high_sum);
 
-  always_comb begin
-    if (track_sum < 0) begin
-      track = '0;
-    end else if (track_sum > IntMax) begin
-      track = IntMax[IntW-1:0];
-    end else begin
-      track = track_sum[IntW-1:0];
-    end
-  end
-
+  // Pull a loop below the cap up to it, and one above the raise step down to it
   always_comb begin
     if (hold) begin
       integrator_d = integrator_q[write_loop];
-    end else if (result_out_q[write_loop] == $signed(OutW'(applied))) begin
-      integrator_d = result_icand_q[write_loop];
+    end else if (write_out < $signed(OutW'(applied))) begin
+      integrator_d = track_low;
+    end else if (write_out > $signed(OutW'(target))) begin
+      integrator_d = track_high;
     end else begin
-      integrator_d = track;
+      integrator_d = result_icand_q[write_loop];
     end
   end
 

@@ -52,7 +52,7 @@ module mrt_dpc_power_avg
   logic                               start;
   logic [   PkgPowW-1:0]              snap_power_q;
   logic [NumDomains-1:0][   CurW-1:0] snap_cur_q;
-  logic [NumDomains-1:0]              snap_hold_q;
+  logic [NumDomains-1:0]              cur_hold_q;
   logic [  NumSlots-1:0][  AvgKW-1:0] snap_k_q;
 
   assign start = tick_i && !busy_q;
@@ -61,22 +61,36 @@ module mrt_dpc_power_avg
     if (!rst_ni) begin
       snap_power_q <= '0;
       snap_cur_q   <= '0;
-      snap_hold_q  <= '0;
       snap_k_q     <= '0;
     end else if (clear_i) begin
       snap_power_q <= '0;
       snap_cur_q   <= '0;
-      snap_hold_q  <= '0;
       snap_k_q     <= '0;
     end else if (start) begin
       snap_power_q        <= pkg_power_i;
       snap_cur_q          <= current_i;
-      snap_hold_q         <= stale_i;
       snap_k_q[JobEnergy] <= '0;
       snap_k_q[JobLong]   <= limit_k(long_k_i);
       snap_k_q[JobShort]  <= limit_k(short_k_i);
       for (int unsigned d = 0; d < NumDomains; d++) begin
         snap_k_q[JobCur+d] <= limit_k(cur_k_i[d]);
+      end
+    end
+  end
+
+  // Hold a stale domain's job, and cancel the job of a domain cleared in the update
+  // A clear after the job's write needs no flag, because the live average and
+  // its copy are cleared with the domain and nothing writes them again.
+  for (genvar d = 0; d < NumDomains; d++) begin : g_cur_hold
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cur_hold_q[d] <= 1'b0;
+      end else if (clear_i) begin
+        cur_hold_q[d] <= 1'b0;
+      end else if (clear_domain_i[d]) begin
+        cur_hold_q[d] <= 1'b1;
+      end else if (start) begin
+        cur_hold_q[d] <= stale_i[d];
       end
     end
   end
@@ -136,7 +150,7 @@ module mrt_dpc_power_avg
       job_base[JobCur+d]  = EnergyW'(cur_avg_q[d]);
       job_sub[JobCur+d]   = EnergyW'(cur_avg_q[d]);
       job_input[JobCur+d] = EnergyW'({snap_cur_q[d], {AvgFracW{1'b0}}});
-      job_hold[JobCur+d]  = snap_hold_q[d];
+      job_hold[JobCur+d]  = cur_hold_q[d];
     end
   end
 
