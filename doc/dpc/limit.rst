@@ -172,7 +172,8 @@ registered from its previous value ``pkg_cap`` (255 after a clear):
 
 .. code-block:: text
 
-   pkg_cap = min(out[0], out[1], min(255, pkg_cap + raise_step))
+   pkg_rise = min(255, pkg_cap + raise_step)
+   pkg_cap  = min(out[0], out[1], pkg_rise)
 
 Domain cap
 ~~~~~~~~~~
@@ -185,7 +186,8 @@ they were in cycle *T*.
 .. code-block:: text
 
    bound[d] = min(pkg_cap, out[2+d], sw_max[d], stale[d] ? failsafe_cap[d] : 255)
-   cap[d]   = max(cap_floor[d], min(bound[d], min(255, cap[d] + raise_step)))
+   rise[d]  = min(255, cap[d] + raise_step)
+   cap[d]   = max(cap_floor[d], min(bound[d], rise[d]))
 
 The floor wins over every other term, so a ``sw_max`` or ``failsafe_cap``
 below ``cap_floor`` gives a cap of ``cap_floor``. A fail-safe cap can only
@@ -202,37 +204,46 @@ Anti-windup
 -----------
 
 Each loop has an applied value: the package cap for loops 0 and 1, and the
-domain's cap for loop 2 + *d*, both as they are in the loop's write cycle. A
-loop may keep an output of up to one raise step above its applied value, so a
-cap can rise by ``raise_step`` at the next tick once the loop that held it
-lets go. Loop *i* writes its integrator in cycle *T+C+6+i*, one loop per
-cycle, so the last write is in cycle *T+2C+5*:
+domain's cap for loop 2 + *d*, both as they are in the loop's write cycle.
+Each applied value also has the rate limit of the pass, ``rise``, which is
+``pkg_rise`` for loops 0 and 1 and ``rise[d]`` for loop 2 + *d*, as the pass
+formed them for its caps. Loop *i* writes its integrator in cycle *T+C+6+i*,
+one loop per cycle, so the last write is in cycle *T+2C+5*:
 
 .. code-block:: text
 
-   target = min(255, applied + raise_step)       formed in 9 bits
+   target = min(255, applied + raise_step)              formed in 9 bits
 
-   if held:                I = I                  (unchanged)
-   else if o < applied:    I = clip(applied x 2^16 - p, 0, 2^24 - 1)
-   else if o > target:     I = clip(target  x 2^16 - p, 0, 2^24 - 1)
-   else:                   I = icand
+   if held:                              I = I           (unchanged)
+   else if o < applied:                  I = clip(applied x 2^16 - p, 0, 2^24 - 1)
+   else if o == applied and applied < rise:
+                                         I = icand
+   else:                                 I = clip(target x 2^16 - p, 0, 2^24 - 1)
 
 ``o`` and ``p`` are the loop's values of this pass, and ``o`` is compared as
 the 17-bit signed value before its clip to 0 to 255. Both products with 2^16
 are exact, and each difference is formed in 33-bit signed arithmetic before
-its clip. ``raise_step`` is the live value of the write cycle, the same that
-the pass uses for the caps.
+its clip. ``raise_step`` is the live value of the pass.
 
-A loop whose output lies from its applied value to ``target`` integrates,
-which includes the loop that set the cap. A loop above ``target``, because it
-lost the minimum, was cut by the rate limit or lies above 255, is pulled back
-so that its output with the same proportional term equals ``target``. A loop
-below its applied value, because it was cut by the floor or lies below 0, is
-pulled back to the applied value. After every write that is not held, the
-loop's output with the same ``p`` therefore lies from the applied value to
-``target``, unless the integrator was clipped at 0 or at 2^24 - 1, so no loop
-winds up by more than one raise step. With a ``raise_step`` of 0 every loop
-that does not set the cap is pulled back to the applied value.
+Only a loop that set its cap below the rate limit integrates. Every other loop
+is set so that its output with the same proportional term equals a fixed
+value:
+
+* A loop below its applied value, because it was cut by the floor or lies
+  below 0, is set to the applied value.
+* A loop above its applied value, because it lost the minimum or lies above
+  255, and a loop whose output equals a cap that the rate limit set, are set
+  to one raise step above the applied value.
+
+A loop held at one raise step above the cap lets the cap rise by
+``raise_step`` at the next tick, and the cap then sits at its rate limit, so
+the loop is set one step higher again. A released cap therefore rises by
+``raise_step`` per tick until a loop's own output falls below its rate limit,
+and that loop then integrates from its output. After every write that is not
+held, the loop's output with the same ``p`` lies from the applied value to
+``target``, unless the integrator was clipped at 0 or at 2^24 - 1. With a
+``raise_step`` of 0 no cap can rise, and every loop that does not integrate is
+set to its applied value.
 
 A loop is held in these cases:
 

@@ -271,17 +271,23 @@ module mrt_dpc_limit
   assign out_long  = clip_cap(result_out_q[LoopLong]);
   assign out_short = clip_cap(result_out_q[LoopShort]);
 
-  // Set the package cap, before any domain's own limits
+  // Set the package cap, before any domain's own limits, and keep its rate limit
   logic [CapW-1:0] pkg_cap_q;
+  logic [CapW-1:0] pkg_rise;
+  logic [CapW-1:0] pkg_rise_q;
+
+  assign pkg_rise = raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pkg_cap_q <= CapNone;
+      pkg_cap_q  <= CapNone;
+      pkg_rise_q <= CapNone;
     end else if (clear) begin
-      pkg_cap_q <= CapNone;
+      pkg_cap_q  <= CapNone;
+      pkg_rise_q <= CapNone;
     end else if (busy_q && (step_q == StepW'(StepPkgCap))) begin
-      pkg_cap_q <= min_cap(min_cap(out_long, out_short),
-                           raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step));
+      pkg_cap_q  <= min_cap(min_cap(out_long, out_short), pkg_rise);
+      pkg_rise_q <= pkg_rise;
     end
   end
 
@@ -303,6 +309,7 @@ module mrt_dpc_limit
   // Set domain caps and detect floors
   logic  [NumDomains-1:0][       CapW-1:0] cap_q;
   logic  [NumDomains-1:0][       CapW-1:0] target_q;
+  logic  [NumDomains-1:0][       CapW-1:0] rise_q;
   logic  [NumDomains-1:0]                  update_q;
   logic  [NumDomains-1:0]                  floor_q;
   logic  [NumDomains-1:0]                  floor_rise_q;
@@ -316,6 +323,7 @@ module mrt_dpc_limit
     logic  [       CapW-1:0] out_cur;
     logic  [       CapW-1:0] bound;
     logic  [       CapW-1:0] cap_d;
+    logic  [       CapW-1:0] rise;
     bind_e                   binding;
     logic                    bind_neg;
     logic                    latched_pos;
@@ -333,10 +341,11 @@ module mrt_dpc_limit
         min_cap(
             regs_lim_dom_cfg_i[d].sw_max, stale_q[d] ? regs_lim_dom_cfg_i[d].failsafe_cap : CapNone)
     );
+    assign rise = raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step);
     assign cap_d = (min_cap(
-        bound, raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step)
+        bound, rise
     ) < regs_lim_dom_cfg_i[d].cap_floor) ? regs_lim_dom_cfg_i[d].cap_floor : min_cap(
-        bound, raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step)
+        bound, rise
     );
 
     // Find the binding loop, long on a tie
@@ -372,6 +381,7 @@ module mrt_dpc_limit
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cap_q[d]         <= CapNone;
+        rise_q[d]        <= CapNone;
         update_q[d]      <= 1'b0;
         floor_q[d]       <= 1'b0;
         floor_rise_q[d]  <= 1'b0;
@@ -379,6 +389,7 @@ module mrt_dpc_limit
         floor_loop_q[d]  <= BIND_LONG;
       end else if (clear || clear_domain[d]) begin
         cap_q[d]         <= CapNone;
+        rise_q[d]        <= CapNone;
         update_q[d]      <= 1'b0;
         floor_q[d]       <= 1'b0;
         floor_rise_q[d]  <= 1'b0;
@@ -386,6 +397,7 @@ module mrt_dpc_limit
         floor_loop_q[d]  <= BIND_LONG;
       end else if (dom_cap_step && in_pass_q[d]) begin
         cap_q[d]         <= cap_d;
+        rise_q[d]        <= rise;
         update_q[d]      <= cap_d != cap_q[d];
         floor_rise_q[d]  <= raise_floor;
         floor_count_q[d] <= release_floor ? '0 : count_next;
@@ -418,14 +430,15 @@ module mrt_dpc_limit
   logic        [LoopW-1:0] write_loop;
   logic        [ CapW-1:0] applied;
   logic        [ CapW-1:0] target;
+  logic        [ CapW-1:0] write_rise;
   logic                    hold;
   logic                    write_loop_in_pass;
   logic signed [ OutW-1:0] write_out;
   logic signed [PropW-1:0] write_prop;
-  logic signed [ SumW-1:0] track_low_sum;
-  logic signed [ SumW-1:0] track_high_sum;
-  logic        [ IntW-1:0] track_low;
-  logic        [ IntW-1:0] track_high;
+  logic signed [ SumW-1:0] track_applied_sum;
+  logic signed [ SumW-1:0] track_target_sum;
+  logic        [ IntW-1:0] track_applied;
+  logic        [ IntW-1:0] track_target;
   logic        [ IntW-1:0] integrator_d;
 
   assign write = busy_q && (step_q >= StepW'(StepWrite));
@@ -436,12 +449,14 @@ module mrt_dpc_limit
   always_comb begin
     applied            = pkg_cap_q;
     target             = pkg_target_q;
+    write_rise         = pkg_rise_q;
     hold               = pkg_hold;
     write_loop_in_pass = 1'b1;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (write_loop == LoopW'(LoopCur + d)) begin
         applied            = cap_q[d];
         target             = target_q[d];
+        write_rise         = rise_q[d];
         hold               = stale_q[d];
         write_loop_in_pass = in_pass_q[d];
       end
@@ -449,29 +464,29 @@ module mrt_dpc_limit
   end
 
   // Form both pull-back values in parallel, one add each
-  assign track_low_sum = $signed(
+  assign track_applied_sum = $signed(
       {{(SumW - IntW) {1'b0}}, applied, {IntFracW{1'b0}}}
   ) - $signed(
       {write_prop[PropW-1], write_prop}
   );
-  assign track_high_sum = $signed(
+  assign track_target_sum = $signed(
       {{(SumW - IntW) {1'b0}}, target, {IntFracW{1'b0}}}
   ) - $signed(
       {write_prop[PropW-1], write_prop}
   );
-  assign track_low = clip_integrator(track_low_sum);
-  assign track_high = clip_integrator(track_high_sum);
+  assign track_applied = clip_integrator(track_applied_sum);
+  assign track_target = clip_integrator(track_target_sum);
 
-  // Pull a loop below the cap up to it, and one above the raise step down to it
+  // Integrate the loop that set the cap under its rate limit, and track every other loop
   always_comb begin
     if (hold) begin
       integrator_d = integrator_q[write_loop];
     end else if (write_out < $signed(OutW'(applied))) begin
-      integrator_d = track_low;
-    end else if (write_out > $signed(OutW'(target))) begin
-      integrator_d = track_high;
-    end else begin
+      integrator_d = track_applied;
+    end else if ((write_out == $signed(OutW'(applied))) && (applied < write_rise)) begin
       integrator_d = result_icand_q[write_loop];
+    end else begin
+      integrator_d = track_target;
     end
   end
 
