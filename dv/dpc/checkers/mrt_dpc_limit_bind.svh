@@ -17,5 +17,12 @@ bind mrt_dpc_limit mrt_dpc_limit_chk #(
     .lim_thr_floor_o   (lim_thr_floor_o),
     .lim_log_floor_o   (lim_log_floor_o),
     .dom_cap_step      (dom_cap_step),
-    .stale_q           (stale_q)
+    .stale_q           (stale_q),
+    .in_pass_q         (in_pass_q),
+    .write             (write),
+    .write_loop_in_pass(write_loop_in_pass),
+    .hold              (hold),
+    .applied           (applied),
+    .write_prop        (write_prop),
+    .integrator_d      (integrator_d)
 );

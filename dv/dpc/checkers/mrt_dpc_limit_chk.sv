@@ -27,9 +27,18 @@ module mrt_dpc_limit_chk
     input logic         [NumDomains-1:0]           lim_thr_floor_o,
     input dpc_log_req_t [NumDomains-1:0]           lim_log_floor_o,
 
-    // Internal: the cycle in which caps are computed, and stale as sampled at the tick
+    // Internal: the cycle in which caps are computed, and stale and unmasked as sampled at the tick
     input logic                  dom_cap_step,
-    input logic [NumDomains-1:0] stale_q
+    input logic [NumDomains-1:0] stale_q,
+    input logic [NumDomains-1:0] in_pass_q,
+
+    // Internal: the integrator write-back of one loop
+    input logic                         write,
+    input logic                         write_loop_in_pass,
+    input logic                         hold,
+    input logic        [      CapW-1:0] applied,
+    input logic signed [2*CoefW-1:0]    write_prop,
+    input logic        [CapW+16-1:0]    integrator_d
 );
 
   logic [NumDomains-1:0] chk_active;
@@ -80,6 +89,30 @@ module mrt_dpc_limit_chk
       lim_regs_apply_o |-> chk_done_q && !chk_apply_q && chk_enable_q)
   else $error("limiter: apply without a preceding average update");
 
+  // After a write, a loop's output with the same proportional term lies from
+  // its applied value to one raise step above it, unless the integrator clipped
+  localparam int unsigned ChkIntW = CapW + 16;
+  localparam int unsigned ChkSumW = 2 * CoefW + 1;
+
+  logic        [        CapW:0] chk_target;
+  logic signed [ ChkSumW-1:0] chk_sum;
+  logic signed [ChkSumW-17:0] chk_out;
+  logic                         chk_clipped;
+
+  assign chk_target = ({1'b0, applied} + {1'b0, regs_lim_pkg_cfg_i.raise_step} > 9'd255) ? 9'd255 :
+      {1'b0, applied} + {1'b0, regs_lim_pkg_cfg_i.raise_step};
+  assign chk_sum = $signed({write_prop[2*CoefW-1], write_prop}) + $signed({1'b0, integrator_d});
+  assign chk_out = chk_sum[ChkSumW-1:16];
+  assign chk_clipped = integrator_d == '0 || integrator_d == {ChkIntW{1'b1}};
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write && write_loop_in_pass && !hold && !chk_clipped |->
+      chk_out >= $signed({1'b0, applied}) && chk_out <= $signed({1'b0, chk_target}))
+  else
+    $error(
+        "limiter: loop output %0d after write-back outside %0d to %0d", chk_out, applied, chk_target
+    );
+
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
     logic            chk_active_q;
     logic            chk_step_q;
@@ -109,7 +142,7 @@ module mrt_dpc_limit_chk
         chk_update_q      <= 1'b0;
       end else begin
         chk_active_q      <= chk_active[d];
-        chk_step_q        <= dom_cap_step;
+        chk_step_q        <= dom_cap_step && in_pass_q[d];
         chk_stale_q       <= stale_q[d];
         chk_cap_q         <= cap_value_o[d];
         chk_floor_q       <= regs_lim_dom_cfg_i[d].cap_floor;

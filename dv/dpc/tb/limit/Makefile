@@ -26,7 +26,7 @@ RTL_SOURCES := $(MRT_RTL_ROOT)/dpc/pkg/mrt_dpc_pkg.sv $(wildcard $(MRT_RTL_ROOT)
 TB_SOURCES := $(TB_DIR)/mrt_dpc_limit_tb.sv
 CPP_SOURCES := $(TB_DIR)/tb_limit.cpp $(TB_DIR)/limit_model.cpp
 CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(COMMON_DIR)/*.h)
-CHECKER_SOURCES := $(wildcard $(CHECKER_DIR)/mrt_dpc_limit_chk.sv $(CHECKER_DIR)/mrt_dpc_limit_bind.sv)
+CHECKER_SOURCES := $(CHECKER_DIR)/mrt_dpc_limit_chk.sv $(CHECKER_DIR)/mrt_dpc_limit_bind.svh
 
 COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
 

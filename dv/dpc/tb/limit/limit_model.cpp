@@ -35,12 +35,15 @@ void LimitModel::clear_all() {
   stage_.fill(Stage{});
   result_.fill(Result{});
   pkg_cap_ = 255;
+  pkg_rise_ = 255;
+  rise_.fill(255);
   floor_count_.fill(0);
   floor_loop_.fill(0);
 }
 
 void LimitModel::clear_domain(int domain) {
   out_.cap[domain] = 255;
+  rise_[domain] = 255;
   out_.update[domain] = false;
   out_.floor[domain] = false;
   out_.log[domain] = false;
@@ -138,7 +141,8 @@ void LimitModel::step(const LimitInputs& in) {
 
     // Package cap
     if (step_now == 7) {
-      pkg_cap_ = std::min({clip_cap(result_[0].o), clip_cap(result_[1].o), raise_bound(pkg_cap_, s.raise_step)});
+      pkg_rise_ = raise_bound(pkg_cap_, s.raise_step);
+      pkg_cap_ = std::min({clip_cap(result_[0].o), clip_cap(result_[1].o), pkg_rise_});
     }
 
     // Domain caps and floor detection
@@ -150,8 +154,9 @@ void LimitModel::step(const LimitInputs& in) {
         const uint32_t out_cur = clip_cap(result_[2 + d].o);
         const uint32_t fail = stale_[d] ? s.failsafe_cap[d] : 255;
         const uint32_t bound = std::min({pkg_cap_, out_cur, s.sw_max[d], fail});
-        const uint32_t cap =
-            std::max(s.cap_floor[d], std::min(bound, raise_bound(out_.cap[d], s.raise_step)));
+        const uint32_t rise = raise_bound(out_.cap[d], s.raise_step);
+        const uint32_t cap = std::max(s.cap_floor[d], std::min(bound, rise));
+        rise_[d] = rise;
 
         int binding = 0;
         if (out_cur < std::min(out_long, out_short)) {
@@ -187,15 +192,22 @@ void LimitModel::step(const LimitInputs& in) {
       } else {
         hold = stale_[iw - 2];
       }
+      const uint32_t target = raise_bound(applied, s.raise_step);
+      const uint32_t rise = iw < 2 ? pkg_rise_ : rise_[iw - 2];
       const Result& r = result_[iw];
       if (hold) {
         ++held_;
-      } else if (r.o == static_cast<int64_t>(applied)) {
+      } else if (r.o < static_cast<int64_t>(applied)) {
+        integrator_[iw] = clip((static_cast<int64_t>(applied) << 16) - r.p, 0, kIntegratorMax);
+        ++tracked_;
+      } else if (r.o == static_cast<int64_t>(applied) && applied < rise) {
         integrator_[iw] = r.icand;
         ++integrated_;
       } else {
-        integrator_[iw] = clip((static_cast<int64_t>(applied) << 16) - r.p, 0, kIntegratorMax);
+        integrator_[iw] = clip((static_cast<int64_t>(target) << 16) - r.p, 0, kIntegratorMax);
         ++tracked_;
+        ++tracked_target_;
+        if (r.o <= static_cast<int64_t>(applied)) ++tracked_at_limit_;
       }
     }
   }

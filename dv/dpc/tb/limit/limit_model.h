@@ -65,6 +65,8 @@ class LimitModel {
   uint64_t skipped() const { return skipped_; }
   uint64_t tracked() const { return tracked_; }
   uint64_t integrated() const { return integrated_; }
+  uint64_t tracked_target() const { return tracked_target_; }
+  uint64_t tracked_at_limit() const { return tracked_at_limit_; }
   uint64_t held() const { return held_; }
   uint64_t clipped_high() const { return clipped_high_; }
   uint64_t clipped_low() const { return clipped_low_; }
@@ -99,12 +101,16 @@ class LimitModel {
   std::array<Stage, kMaxDomains + 2> stage_{};
   std::array<Result, kMaxDomains + 2> result_{};
   uint32_t pkg_cap_ = 255;
+  uint32_t pkg_rise_ = 255;
+  std::array<uint32_t, kMaxDomains> rise_{};
   std::array<uint32_t, kMaxDomains> floor_count_{};
   std::array<int, kMaxDomains> floor_loop_{};
   uint64_t passes_ = 0;
   uint64_t skipped_ = 0;
   uint64_t tracked_ = 0;
   uint64_t integrated_ = 0;
+  uint64_t tracked_target_ = 0;
+  uint64_t tracked_at_limit_ = 0;
   uint64_t held_ = 0;
   uint64_t clipped_high_ = 0;
   uint64_t clipped_low_ = 0;

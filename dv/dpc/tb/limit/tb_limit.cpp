@@ -57,6 +57,8 @@ struct Knobs {
   double unit_error_rate = 0.0;
   // Integral gain 3 alone, and errors that drive every integrator just past its top
   bool top_edge = false;
+  // Limits far under the averages, lifted halfway through the case
+  bool release = false;
   int floor_high = 40;
   int period_high = 3;
   // Least counts of events that the case must reach
@@ -115,6 +117,13 @@ std::vector<Case> cases() {
     item.knobs.top_edge = true;
     item.knobs.cycles = 20000;
     item.knobs.min_updates = 0;
+    list.push_back(item);
+  }
+  {
+    Case item{"release", {}};
+    item.knobs.release = true;
+    item.knobs.cycles = 40000;
+    item.knobs.settings_rate = 0.0;
     list.push_back(item);
   }
   {
@@ -221,6 +230,14 @@ LimitSettings random_settings(Random& random, const Knobs& knobs) {
     s.failsafe_cap[d] = static_cast<uint32_t>(random.range(0, 255));
     s.cap_floor[d] = static_cast<uint32_t>(random.chance(0.3) ? 0 : random.range(0, 120));
   }
+  if (knobs.release) {
+    const LoopGains slow{1024, 1, 0};
+    s.long_gains = s.short_gains = slow;
+    s.cur_gains.fill(slow);
+    s.raise_step = static_cast<uint32_t>(random.range(1, 16));
+    s.sw_max.fill(255);
+    s.cap_floor.fill(0);
+  }
   if (knobs.top_edge) {
     const LoopGains top{0, 3, 0};
     s.long_gains = s.short_gains = top;
@@ -275,6 +292,10 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   uint64_t updates = 0;
   uint64_t floors = 0;
   uint64_t applies = 0;
+  uint64_t rises_checked = 0;
+  uint64_t rises_short = 0;
+  int release_applies = 0;
+  std::array<uint32_t, kMaxDomains> pass_cap{};
   new_loads();
 
   for (int cycle = 0; cycle < knobs.cycles; ++cycle) {
@@ -297,7 +318,13 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
     if (in.avg_done) {
       next_done = static_cast<int>(random.range(knobs.done_gap_min, knobs.done_gap_max));
       const LimitOutputs& now_out = model.outputs();
-      if (knobs.plant) {
+      if (knobs.release) {
+        const LimitSettings& s = in.settings;
+        const bool lifted = cycle >= knobs.cycles / 2;
+        long_avg = lifted ? s.long_limit / 2.0 : 2.0 * s.long_limit;
+        short_avg = lifted ? s.short_limit / 2.0 : 2.0 * s.short_limit;
+        for (int d = 0; d < kDomains; ++d) cur_avg[d] = lifted ? s.cur_limit[d] / 2.0 : s.cur_limit[d];
+      } else if (knobs.plant) {
         double power = 0;
         for (int d = 0; d < kDomains; ++d) {
           if (!((in.mask >> d) & 1U)) continue;
@@ -371,6 +398,25 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
       if (update) ++updates;
     }
     if (t.apply_o) ++applies;
+
+    // Check that a released cap rises by the raise step at every pass
+    if (knobs.release && t.apply_o && cycle >= knobs.cycles / 2) {
+      ++release_applies;
+      for (int d = 0; d < kDomains; ++d) {
+        const uint32_t cap = static_cast<uint32_t>(get_bits(t.cap_o, 8 * d, 8));
+        if (release_applies >= 3 && pass_cap[d] < 255) {
+          const uint32_t wanted = std::min<uint32_t>(255, pass_cap[d] + in.settings.raise_step);
+          ++rises_checked;
+          if (cap != wanted) {
+            ++rises_short;
+            if (rises_short <= 5) {
+              std::printf("  domain %d cap rose from %u to %u in a pass, %u wanted\n", d, pass_cap[d], cap, wanted);
+            }
+          }
+        }
+        pass_cap[d] = cap;
+      }
+    }
     ++scored;
     if (!detail.empty()) {
       ++misses;
@@ -395,10 +441,17 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   std::printf("  %llu passes, %llu skipped ticks, %llu applies, %llu cap updates, %llu floor requests\n",
               (unsigned long long)model.passes(), (unsigned long long)model.skipped(), (unsigned long long)applies,
               (unsigned long long)updates, (unsigned long long)floors);
-  std::printf("  integrator writes: %llu integrated, %llu tracked, %llu held; %llu sums clipped high, %llu low\n",
+  std::printf("  integrator writes: %llu integrated, %llu tracked (%llu to the cap plus the raise step, %llu of them "
+              "from the cap), %llu held; %llu sums clipped high, %llu low\n",
               (unsigned long long)model.integrated(), (unsigned long long)model.tracked(),
+              (unsigned long long)model.tracked_target(), (unsigned long long)model.tracked_at_limit(),
               (unsigned long long)model.held(), (unsigned long long)model.clipped_high(),
               (unsigned long long)model.clipped_low());
+  if (knobs.release) {
+    std::printf("  %llu rises after the release checked, %llu short of the raise step\n",
+                (unsigned long long)rises_checked, (unsigned long long)rises_short);
+    if (rises_short != 0) ++failures;
+  }
   if (misses != 0) ++failures;
   auto least = [&](const char* what, uint64_t seen, uint64_t wanted) {
     if (seen < wanted) {
@@ -411,9 +464,12 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   least("floor requests", floors, knobs.min_floors);
   least("skipped ticks", model.skipped(), knobs.min_skipped);
   least("held integrators", model.held(), knobs.min_held);
-  least("integrated writes", model.integrated(), 1);
+  least("integrated writes", model.integrated(), knobs.release ? 0 : 1);
   least("tracked writes", model.tracked(), knobs.top_edge ? 0 : 1);
   least("sums clipped at the top", model.clipped_high(), knobs.top_edge ? 20 : 0);
+  least("writes to the cap plus the raise step", model.tracked_target(), knobs.top_edge ? 0 : 1);
+  least("writes from a cap at its rate limit", model.tracked_at_limit(), knobs.release ? 20 : 0);
+  least("rises checked after the release", rises_checked, knobs.release ? 20 : 0);
   if (context->gotError()) {
     std::printf("  FAIL bound checker: an assertion failed\n");
     ++failures;
