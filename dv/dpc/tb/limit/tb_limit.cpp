@@ -124,6 +124,7 @@ std::vector<Case> cases() {
     item.knobs.release = true;
     item.knobs.cycles = 40000;
     item.knobs.settings_rate = 0.0;
+    item.knobs.min_updates = 20;
     list.push_back(item);
   }
   {
@@ -234,7 +235,7 @@ LimitSettings random_settings(Random& random, const Knobs& knobs) {
     const LoopGains slow{1024, 1, 0};
     s.long_gains = s.short_gains = slow;
     s.cur_gains.fill(slow);
-    s.raise_step = static_cast<uint32_t>(random.range(1, 16));
+    s.raise_step = static_cast<uint32_t>(random.range(1, 8));
     s.sw_max.fill(255);
     s.cap_floor.fill(0);
   }

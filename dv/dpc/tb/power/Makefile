@@ -26,7 +26,7 @@ RTL_SOURCES := $(MRT_RTL_ROOT)/dpc/pkg/mrt_dpc_pkg.sv $(wildcard $(MRT_RTL_ROOT)
 TB_SOURCES := $(TB_DIR)/mrt_dpc_power_tb.sv
 CPP_SOURCES := $(TB_DIR)/tb_power.cpp $(TB_DIR)/power_model.cpp
 CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(COMMON_DIR)/*.h)
-CHECKER_SOURCES := $(wildcard $(CHECKER_DIR)/mrt_dpc_power_chk.sv $(CHECKER_DIR)/mrt_dpc_power_bind.sv)
+CHECKER_SOURCES := $(CHECKER_DIR)/mrt_dpc_power_chk.sv $(CHECKER_DIR)/mrt_dpc_power_bind.svh
 
 COVERAGE_FLAGS := $(if $(filter 1,$(MRT_COVERAGE)),--coverage-line --coverage-user,)
 

@@ -195,9 +195,12 @@ void PowerModel::step(const PowerInputs& in) {
     }
   }
 
-  // Masked domains
+  // Masked domains, whose job in flight is cancelled
   for (int d = 0; d < domains_; ++d) {
-    if (!((in.mask >> d) & 1U)) clear_domain(d);
+    if ((in.mask >> d) & 1U) continue;
+    if (busy_ && !snap_hold_[d]) ++cancelled_;
+    clear_domain(d);
+    snap_hold_[d] = true;
   }
 }
 

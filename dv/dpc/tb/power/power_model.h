@@ -63,6 +63,7 @@ class PowerModel {
   uint32_t pkg_power() const { return pkg_power_; }
   uint64_t updates() const { return updates_; }
   uint64_t ignored_ticks() const { return ignored_; }
+  uint64_t cancelled_jobs() const { return cancelled_; }
 
  private:
   struct Domain {
@@ -98,6 +99,7 @@ class PowerModel {
   uint64_t energy_ = 0;
   uint64_t long_avg_ = 0;
   uint64_t short_avg_ = 0;
+  uint64_t cancelled_ = 0;
   std::array<uint64_t, kMaxDomains> cur_avg_{};
   bool busy_ = false;
   bool issue_ = false;

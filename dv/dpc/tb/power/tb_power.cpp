@@ -43,6 +43,8 @@ struct Knobs {
   int tick_div_low = 20;
   int tick_div_high = 80;
   double mask_rate = 0.0;
+  // Chance of masking one domain for one to four cycles
+  double mask_pulse_rate = 0.0;
   double disable_rate = 0.0;
   double settings_rate = 1e-4;
   double wild_rate = 0.05;
@@ -52,6 +54,7 @@ struct Knobs {
   uint64_t min_lost = 0;
   uint64_t min_trips = 1;
   uint64_t min_high_energy = 1;
+  uint64_t min_cancelled = 0;
 };
 
 struct Case {
@@ -81,6 +84,15 @@ std::vector<Case> cases() {
     item.knobs.disable_rate = 2e-5;
     item.knobs.silence_rate = 1e-3;
     item.knobs.settings_rate = 1e-3;
+    item.knobs.min_high_energy = 0;
+    list.push_back(item);
+  }
+  {
+    Case item{"mask_pulse", {}};
+    item.knobs.mask_pulse_rate = 0.02;
+    item.knobs.tick_div_low = kDomains + 7;
+    item.knobs.tick_div_high = 30;
+    item.knobs.min_cancelled = 200;
     item.knobs.min_high_energy = 0;
     list.push_back(item);
   }
@@ -193,6 +205,7 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   uint64_t trips = 0;
   uint64_t high_energy = 0;
   uint64_t copies_seen = 0;
+  std::array<int, kMaxDomains> pulse_left{};
 
   for (int cycle = 0; cycle < knobs.cycles; ++cycle) {
     in.now = static_cast<uint32_t>(cycle * 5 + 3);
@@ -202,6 +215,16 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
     if (in.enable && cycle > 8 && random.chance(knobs.disable_rate)) in.enable = false;
     if (!in.enable && cycle > 8 && random.chance(0.05)) in.enable = true;
     if (random.chance(knobs.mask_rate)) in.mask ^= 1U << random.range(0, kDomains - 1);
+    for (int d = 0; d < kDomains; ++d) {
+      if (pulse_left[d] > 0 && --pulse_left[d] == 0) in.mask |= 1U << d;
+    }
+    if (random.chance(knobs.mask_pulse_rate)) {
+      const int d = static_cast<int>(random.range(0, kDomains - 1));
+      if (pulse_left[d] == 0 && ((in.mask >> d) & 1U)) {
+        in.mask &= ~(1U << d);
+        pulse_left[d] = static_cast<int>(random.range(1, 4));
+      }
+    }
     if (random.chance(knobs.settings_rate)) {
       in.settings[random.range(0, kDomains - 1)] = random_settings(random, knobs);
     }
@@ -292,6 +315,7 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   std::printf("  %llu updates, %llu ignored ticks, %llu telemetry lost, %llu trips, %llu cycles with energy >= 2^32\n",
               (unsigned long long)copies_seen, (unsigned long long)model.ignored_ticks(), (unsigned long long)lost,
               (unsigned long long)trips, (unsigned long long)high_energy);
+  std::printf("  %llu current average jobs cancelled by the mask\n", (unsigned long long)model.cancelled_jobs());
   if (misses != 0) ++failures;
   auto least = [&](const char* what, uint64_t seen, uint64_t wanted) {
     if (seen < wanted) {
@@ -305,6 +329,7 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   least("telemetry lost", lost, knobs.min_lost);
   least("trips", trips, knobs.min_trips);
   least("cycles with energy at or above 2^32", high_energy, knobs.min_high_energy);
+  least("cancelled jobs", model.cancelled_jobs(), knobs.min_cancelled);
   if (context->gotError()) {
     std::printf("  FAIL bound checker: an assertion failed\n");
     ++failures;
