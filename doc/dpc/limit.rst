@@ -212,18 +212,18 @@ one loop per cycle, so the last write is in cycle *T+2C+5*:
 
 .. code-block:: text
 
-   target = min(255, applied + raise_step)              formed in 9 bits
+   target = min(255, applied + raise_step)   if e > 0     formed in 9 bits
+          = applied                          otherwise
 
-   if held:                              I = I           (unchanged)
-   else if o < applied:                  I = clip(applied x 2^16 - p, 0, 2^24 - 1)
-   else if o == applied and applied < rise:
-                                         I = icand
-   else:                                 I = clip(target x 2^16 - p, 0, 2^24 - 1)
+   if held:                                  I = I        (unchanged)
+   else if o < applied:                      I = clip(applied x 2^16 - p, 0, 2^24 - 1)
+   else if o == applied and applied < rise:  I = icand
+   else:                                     I = clip(target x 2^16 - p, 0, 2^24 - 1)
 
-``o`` and ``p`` are the loop's values of this pass, and ``o`` is compared as
-the 17-bit signed value before its clip to 0 to 255. Both products with 2^16
-are exact, and each difference is formed in 33-bit signed arithmetic before
-its clip. ``raise_step`` is the live value of the pass.
+``e``, ``o`` and ``p`` are the loop's values of this pass, and ``o`` is
+compared as the 17-bit signed value before its clip to 0 to 255. Both
+products with 2^16 are exact, and each difference is formed in 33-bit signed
+arithmetic before its clip. ``raise_step`` is the live value of the pass.
 
 Only a loop that set its cap below the rate limit integrates. Every other loop
 is set so that its output with the same proportional term equals a fixed
@@ -231,19 +231,22 @@ value:
 
 * A loop below its applied value, because it was cut by the floor or lies
   below 0, is set to the applied value.
-* A loop above its applied value, because it lost the minimum or lies above
-  255, and a loop whose output equals a cap that the rate limit set, are set
-  to one raise step above the applied value.
+* A loop with a positive error that lies above its applied value, or whose
+  output equals a cap that the rate limit set, is set to one raise step above
+  the applied value.
+* Any other loop above its applied value, or at a cap that the rate limit
+  set, is set to the applied value.
 
 A loop held at one raise step above the cap lets the cap rise by
 ``raise_step`` at the next tick, and the cap then sits at its rate limit, so
 the loop is set one step higher again. A released cap therefore rises by
-``raise_step`` per tick until a loop's own output falls below its rate limit,
-and that loop then integrates from its output. After every write that is not
-held, the loop's output with the same ``p`` lies from the applied value to
-``target``, unless the integrator was clipped at 0 or at 2^24 - 1. With a
-``raise_step`` of 0 no cap can rise, and every loop that does not integrate is
-set to its applied value.
+``raise_step`` per tick while every loop has a positive error, until a loop's
+own output falls below the rate limit, and that loop then integrates from its
+output. A loop whose error is 0 or negative gets no headroom, so it takes the
+cap at the next tick in which its output falls, however small its integral
+step. After every write that is not held, the loop's output with the same
+``p`` lies from the applied value to ``target``, unless the integrator was
+clipped at 0 or at 2^24 - 1.
 
 A loop is held in these cases:
 

@@ -435,6 +435,7 @@ module mrt_dpc_limit
   logic                    write_loop_in_pass;
   logic signed [ OutW-1:0] write_out;
   logic signed [PropW-1:0] write_prop;
+  logic                    write_pos;
   logic signed [ SumW-1:0] track_applied_sum;
   logic signed [ SumW-1:0] track_target_sum;
   logic        [ IntW-1:0] track_applied;
@@ -445,6 +446,7 @@ module mrt_dpc_limit
   assign write_loop = LoopW'(step_q - StepW'(StepWrite));
   assign write_out = result_out_q[write_loop];
   assign write_prop = result_prop_q[write_loop];
+  assign write_pos = result_pos_q[write_loop];
 
   always_comb begin
     applied            = pkg_cap_q;
@@ -478,6 +480,8 @@ module mrt_dpc_limit
   assign track_target = clip_integrator(track_target_sum);
 
   // Integrate the loop that set the cap under its rate limit, and track every other loop
+  // Only a loop with a positive error is kept a raise step above the cap. A
+  // loop whose error turns negative must be able to take the cap at once.
   always_comb begin
     if (hold) begin
       integrator_d = integrator_q[write_loop];
@@ -485,8 +489,10 @@ module mrt_dpc_limit
       integrator_d = track_applied;
     end else if ((write_out == $signed(OutW'(applied))) && (applied < write_rise)) begin
       integrator_d = result_icand_q[write_loop];
-    end else begin
+    end else if (write_pos) begin
       integrator_d = track_target;
+    end else begin
+      integrator_d = track_applied;
     end
   end
 
