@@ -24,5 +24,6 @@ bind mrt_dpc_limit mrt_dpc_limit_chk #(
     .hold              (hold),
     .applied           (applied),
     .write_prop        (write_prop),
+    .write_pos         (write_pos),
     .integrator_d      (integrator_d)
 );

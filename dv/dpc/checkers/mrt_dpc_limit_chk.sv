@@ -38,6 +38,7 @@ module mrt_dpc_limit_chk
     input logic                         hold,
     input logic        [      CapW-1:0] applied,
     input logic signed [2*CoefW-1:0]    write_prop,
+    input logic                         write_pos,
     input logic        [CapW+16-1:0]    integrator_d
 );
 
@@ -90,7 +91,8 @@ module mrt_dpc_limit_chk
   else $error("limiter: apply without a preceding average update");
 
   // After a write, a loop's output with the same proportional term lies from
-  // its applied value to one raise step above it, unless the integrator clipped
+  // its applied value to one raise step above it, and at the applied value
+  // unless its error is positive, unless the integrator clipped
   localparam int unsigned ChkIntW = CapW + 16;
   localparam int unsigned ChkSumW = 2 * CoefW + 1;
 
@@ -99,7 +101,8 @@ module mrt_dpc_limit_chk
   logic signed [ChkSumW-17:0] chk_out;
   logic                         chk_clipped;
 
-  assign chk_target = ({1'b0, applied} + {1'b0, regs_lim_pkg_cfg_i.raise_step} > 9'd255) ? 9'd255 :
+  assign chk_target = !write_pos ? {1'b0, applied} :
+      ({1'b0, applied} + {1'b0, regs_lim_pkg_cfg_i.raise_step} > 9'd255) ? 9'd255 :
       {1'b0, applied} + {1'b0, regs_lim_pkg_cfg_i.raise_step};
   assign chk_sum = $signed({write_prop[2*CoefW-1], write_prop}) + $signed({1'b0, integrator_d});
   assign chk_out = chk_sum[ChkSumW-1:16];

@@ -203,11 +203,15 @@ void LimitModel::step(const LimitInputs& in) {
       } else if (r.o == static_cast<int64_t>(applied) && applied < rise) {
         integrator_[iw] = r.icand;
         ++integrated_;
-      } else {
+      } else if (r.pos) {
         integrator_[iw] = clip((static_cast<int64_t>(target) << 16) - r.p, 0, kIntegratorMax);
         ++tracked_;
         ++tracked_target_;
         if (r.o <= static_cast<int64_t>(applied)) ++tracked_at_limit_;
+      } else {
+        integrator_[iw] = clip((static_cast<int64_t>(applied) << 16) - r.p, 0, kIntegratorMax);
+        ++tracked_;
+        if (r.o > static_cast<int64_t>(applied)) ++tracked_down_;
       }
     }
   }

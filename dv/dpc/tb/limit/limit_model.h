@@ -67,6 +67,7 @@ class LimitModel {
   uint64_t integrated() const { return integrated_; }
   uint64_t tracked_target() const { return tracked_target_; }
   uint64_t tracked_at_limit() const { return tracked_at_limit_; }
+  uint64_t tracked_down() const { return tracked_down_; }
   uint64_t held() const { return held_; }
   uint64_t clipped_high() const { return clipped_high_; }
   uint64_t clipped_low() const { return clipped_low_; }
@@ -111,6 +112,7 @@ class LimitModel {
   uint64_t integrated_ = 0;
   uint64_t tracked_target_ = 0;
   uint64_t tracked_at_limit_ = 0;
+  uint64_t tracked_down_ = 0;
   uint64_t held_ = 0;
   uint64_t clipped_high_ = 0;
   uint64_t clipped_low_ = 0;

@@ -443,9 +443,11 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
               (unsigned long long)model.passes(), (unsigned long long)model.skipped(), (unsigned long long)applies,
               (unsigned long long)updates, (unsigned long long)floors);
   std::printf("  integrator writes: %llu integrated, %llu tracked (%llu to the cap plus the raise step, %llu of them "
-              "from the cap), %llu held; %llu sums clipped high, %llu low\n",
+              "from the cap, %llu down to the cap with an error of 0 or less), %llu held; %llu sums clipped high, "
+              "%llu low\n",
               (unsigned long long)model.integrated(), (unsigned long long)model.tracked(),
               (unsigned long long)model.tracked_target(), (unsigned long long)model.tracked_at_limit(),
+              (unsigned long long)model.tracked_down(),
               (unsigned long long)model.held(), (unsigned long long)model.clipped_high(),
               (unsigned long long)model.clipped_low());
   if (knobs.release) {
@@ -470,6 +472,7 @@ int run_case(const Case& item, uint64_t seed, VerilatedContext* context) {
   least("sums clipped at the top", model.clipped_high(), knobs.top_edge ? 20 : 0);
   least("writes to the cap plus the raise step", model.tracked_target(), knobs.top_edge ? 0 : 1);
   least("writes from a cap at its rate limit", model.tracked_at_limit(), knobs.release ? 20 : 0);
+  least("writes down to the cap with an error of 0 or less", model.tracked_down(), knobs.top_edge || knobs.release ? 0 : 1);
   least("rises checked after the release", rises_checked, knobs.release ? 20 : 0);
   if (context->gotError()) {
     std::printf("  FAIL bound checker: an assertion failed\n");

@@ -90,7 +90,16 @@ at time zero needs to wait for the first clock edge in reset.
 
 ## 4. A domain masked in the control tick cycle still gets its cap registered (RTL)
 
-Test: `dpc_sweep_enable` (listed as a known issue).
+Test: `dpc_sweep_enable`.
+
+Status: the RTL now registers caps and integrators only of domains unmasked in
+cycle T. The current average of a domain masked during the microsecond update
+is now cancelled as the section "Power meter" (Clear during an update) says,
+and the test passes against the model. The model still reads a cleared
+average stage by stage, which agrees with the new rule for the phases of this
+test but not for a mask that falls between the first and the third stage of
+the domain's job, where it writes a wrapped difference. The power meter's unit
+testbench (`mask_pulse`) covers those phases against its own model.
 
 Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
 3,000,000 under the package power of the forced telemetry, so the caps sit at
@@ -119,7 +128,19 @@ section.
 
 ### A non-binding loop limits the rise of a cap (limiter anti-windup)
 
-Test: `dpc_rate_limit`, in its first form with the reset gains.
+Test: `dpc_rate_limit`, in its first form with the reset gains, and now
+`dpc_rate_limit_reset_gains`.
+
+Status: the section "Limiter" (Anti-windup) was revised and the RTL follows
+it. A loop with a positive error that does not set its cap is kept one raise
+step above it, so the caps of `dpc_rate_limit_reset_gains` climb from the floor
+to 255 within the script's 7 us. The tests of the package loops fail only
+their model check until the model follows the new rule, and are listed as
+known issues. A first form of the revision, which kept every loop above the
+cap one raise step over it whatever its error, held the package average about
+4 % over its limit in `dpc_cap_120`, `dpc_cap_150`, `dpc_cap_d1` and
+`dpc_cur_limited`, because a slow loop whose output fell by less than the
+raise step per tick could never take the cap.
 
 Stimulus: a long limit under the package power pulls the caps down to the
 floor, then the limit is lifted, with RAISE_STEP 6 and the current loops at
