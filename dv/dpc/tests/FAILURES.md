@@ -95,10 +95,10 @@ Test: `dpc_sweep_enable`.
 Status: the RTL now registers caps and integrators only of domains unmasked in
 cycle T. The current average of a domain masked during the microsecond update
 is now cancelled as the section "Power meter" (Clear during an update) says,
-and the test passes against the model. The model still reads a cleared
-average stage by stage, which agrees with the new rule for the phases of this
-test but not for a mask that falls between the first and the third stage of
-the domain's job, where it writes a wrapped difference. The power meter's unit
+and the test passes against the model. By a reading of its source, not by a
+run, the model still reads a cleared average stage by stage, which agrees with
+the new rule for the phases of this test but not for a mask that falls between
+the first and the third stage of the domain's job. The power meter's unit
 testbench (`mask_pulse`) covers those phases against its own model.
 
 Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
