@@ -261,9 +261,9 @@ operands with the carry or borrow registered between halves:
        the cycle.
 
 The energy job takes *P* in place of ``x << 20``, 0 in place of the
-subtracted average and a shift of 0, so its sum is ``energy + P``. No live
-value is written during an update except by its own job, so every job gives
-exactly the arithmetic above on the live values of cycle *t*. The live values
+subtracted average and a shift of 0, so its sum is ``energy + P``. Apart from
+a clear, no live value is written during an update except by its own job, so
+every job gives exactly the arithmetic above on the live values of cycle *t*. The live values
 are internal, so only the copies are seen:
 
 .. list-table::
