@@ -280,26 +280,31 @@ module mrt_dpc_limit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pkg_cap_q  <= CapNone;
-      pkg_rise_q <= CapNone;
+      pkg_cap_q <= CapNone;
     end else if (clear) begin
-      pkg_cap_q  <= CapNone;
+      pkg_cap_q <= CapNone;
+    end else if (busy_q && (step_q == StepW'(StepPkgCap))) begin
+      pkg_cap_q <= min_cap(min_cap(out_long, out_short), pkg_rise);
+    end
+  end
+
+  // Keep the rate limit for the write-back, which a clear ends before it reads it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       pkg_rise_q <= CapNone;
     end else if (busy_q && (step_q == StepW'(StepPkgCap))) begin
-      pkg_cap_q  <= min_cap(min_cap(out_long, out_short), pkg_rise);
       pkg_rise_q <= pkg_rise;
     end
   end
 
   // Register the package cap plus the raise step
   // The sum is registered a cycle after its cap to keep one add in the
-  // write-back stage, and it is cleared with its cap at the same edge.
+  // write-back stage. The enable clear needs no term here, because the first
+  // write-back after it comes long after the sum has followed its cap.
   logic [CapW-1:0] pkg_target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pkg_target_q <= CapNone;
-    end else if (clear) begin
       pkg_target_q <= CapNone;
     end else begin
       pkg_target_q <= raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step);
@@ -381,7 +386,6 @@ module mrt_dpc_limit
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cap_q[d]         <= CapNone;
-        rise_q[d]        <= CapNone;
         update_q[d]      <= 1'b0;
         floor_q[d]       <= 1'b0;
         floor_rise_q[d]  <= 1'b0;
@@ -389,7 +393,6 @@ module mrt_dpc_limit
         floor_loop_q[d]  <= BIND_LONG;
       end else if (clear || clear_domain[d]) begin
         cap_q[d]         <= CapNone;
-        rise_q[d]        <= CapNone;
         update_q[d]      <= 1'b0;
         floor_q[d]       <= 1'b0;
         floor_rise_q[d]  <= 1'b0;
@@ -397,7 +400,6 @@ module mrt_dpc_limit
         floor_loop_q[d]  <= BIND_LONG;
       end else if (dom_cap_step && in_pass_q[d]) begin
         cap_q[d]         <= cap_d;
-        rise_q[d]        <= rise;
         update_q[d]      <= cap_d != cap_q[d];
         floor_rise_q[d]  <= raise_floor;
         floor_count_q[d] <= release_floor ? '0 : count_next;
@@ -410,6 +412,17 @@ module mrt_dpc_limit
       end else begin
         update_q[d]     <= 1'b0;
         floor_rise_q[d] <= 1'b0;
+      end
+    end
+
+    // Keep the rate limit for the write-back
+    // A clear needs no term here. It sets the cap to 255, which is never below
+    // a rate limit, so the write-back then ignores this value.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rise_q[d] <= CapNone;
+      end else if (dom_cap_step && in_pass_q[d]) begin
+        rise_q[d] <= rise;
       end
     end
 
