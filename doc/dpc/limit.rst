@@ -172,7 +172,8 @@ registered from its previous value ``pkg_cap`` (255 after a clear):
 
 .. code-block:: text
 
-   pkg_cap = min(out[0], out[1], min(255, pkg_cap + raise_step))
+   pkg_rise = min(255, pkg_cap + raise_step)
+   pkg_cap  = min(out[0], out[1], pkg_rise)
 
 Domain cap
 ~~~~~~~~~~
@@ -185,7 +186,8 @@ they were in cycle *T*.
 .. code-block:: text
 
    bound[d] = min(pkg_cap, out[2+d], sw_max[d], stale[d] ? failsafe_cap[d] : 255)
-   cap[d]   = max(cap_floor[d], min(bound[d], min(255, cap[d] + raise_step)))
+   rise[d]  = min(255, cap[d] + raise_step)
+   cap[d]   = max(cap_floor[d], min(bound[d], rise[d]))
 
 The floor wins over every other term, so a ``sw_max`` or ``failsafe_cap``
 below ``cap_floor`` gives a cap of ``cap_floor``. A fail-safe cap can only
@@ -202,20 +204,49 @@ Anti-windup
 -----------
 
 Each loop has an applied value: the package cap for loops 0 and 1, and the
-domain's cap for loop 2 + *d*. Loop *i* writes its integrator in cycle
-*T+C+6+i*, one loop per cycle, so the last write is in cycle *T+2C+5*:
+domain's cap for loop 2 + *d*, both as they are in the loop's write cycle.
+Each applied value also has the rate limit of the pass, ``rise``, which is
+``pkg_rise`` for loops 0 and 1 and ``rise[d]`` for loop 2 + *d*, as the pass
+formed them for its caps. Loop *i* writes its integrator in cycle *T+C+6+i*,
+one loop per cycle, so the last write is in cycle *T+2C+5*:
 
 .. code-block:: text
 
-   if held:                  I = I             (unchanged)
-   else if o == applied:     I = icand
-   else:                     I = clip(applied x 2^16 - p, 0, 2^24 - 1)
+   target = min(255, applied + raise_step)   if e > 0     formed in 9 bits
+          = applied                          otherwise
 
-A loop whose output is the applied value integrates. Every other loop, whether
-it lost the minimum, was cut by the rate limit or the floor, or lies outside 0
-to 255, has its integrator set so that its output with the same proportional
-term equals the applied value. Note that ``o`` is compared before its clip to
-0 to 255, so a loop that saturates the cap range is pulled back as well.
+   if held:                                  I = I        (unchanged)
+   else if o < applied:                      I = clip(applied x 2^16 - p, 0, 2^24 - 1)
+   else if o == applied and applied < rise:  I = icand
+   else:                                     I = clip(target x 2^16 - p, 0, 2^24 - 1)
+
+``e``, ``o`` and ``p`` are the loop's values of this pass, and ``o`` is
+compared as the 17-bit signed value before its clip to 0 to 255. Both
+products with 2^16 are exact, and each difference is formed in 33-bit signed
+arithmetic before its clip. ``raise_step`` is the live value of the pass.
+
+Only a loop that set its cap below the rate limit integrates. Every other loop
+is set so that its output with the same proportional term equals a fixed
+value:
+
+* A loop below its applied value, because it was cut by the floor or lies
+  below 0, is set to the applied value.
+* A loop with a positive error that lies above its applied value, or whose
+  output equals a cap that the rate limit set, is set to one raise step above
+  the applied value.
+* Any other loop above its applied value, or at a cap that the rate limit
+  set, is set to the applied value.
+
+A loop held at one raise step above the cap lets the cap rise by
+``raise_step`` at the next tick, and the cap then sits at its rate limit, so
+the loop is set one step higher again. A released cap therefore rises by
+``raise_step`` per tick while every loop has a positive error, until a loop's
+own output falls below the rate limit, and that loop then integrates from its
+output. A loop whose error is 0 or negative gets no headroom, so it takes the
+cap at the next tick in which its output falls, however small its integral
+step. After every write that is not held, the loop's output with the same
+``p`` lies from the applied value to ``target``, unless the integrator was
+clipped at 0 or at 2^24 - 1.
 
 A loop is held in these cases:
 

@@ -73,6 +73,15 @@ module mrt_dpc_limit
     return (a < b) ? a : b;
   endfunction
 
+  function automatic logic [IntW-1:0] clip_integrator(input logic signed [SumW-1:0] sum);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > IntMax) begin
+      return IntMax[IntW-1:0];
+    end
+    return sum[IntW-1:0];
+  endfunction
+
   // Bound a rise, formed in 9 bits
   function automatic logic [CapW-1:0] raise_bound(input logic [CapW-1:0] cap,
                                                   input logic [CapW-1:0] step);
@@ -262,8 +271,12 @@ module mrt_dpc_limit
   assign out_long  = clip_cap(result_out_q[LoopLong]);
   assign out_short = clip_cap(result_out_q[LoopShort]);
 
-  // Set the package cap, before any domain's own limits
+  // Set the package cap, before any domain's own limits, and keep its rate limit
   logic [CapW-1:0] pkg_cap_q;
+  logic [CapW-1:0] pkg_rise;
+  logic [CapW-1:0] pkg_rise_q;
+
+  assign pkg_rise = raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,13 +284,37 @@ module mrt_dpc_limit
     end else if (clear) begin
       pkg_cap_q <= CapNone;
     end else if (busy_q && (step_q == StepW'(StepPkgCap))) begin
-      pkg_cap_q <= min_cap(min_cap(out_long, out_short),
-                           raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step));
+      pkg_cap_q <= min_cap(min_cap(out_long, out_short), pkg_rise);
+    end
+  end
+
+  // Keep the rate limit for the write-back, which a clear ends before it reads it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkg_rise_q <= CapNone;
+    end else if (busy_q && (step_q == StepW'(StepPkgCap))) begin
+      pkg_rise_q <= pkg_rise;
+    end
+  end
+
+  // Register the package cap plus the raise step
+  // The sum is registered a cycle after its cap to keep one add in the
+  // write-back stage. The enable clear needs no term here, because the first
+  // write-back after it comes long after the sum has followed its cap.
+  logic [CapW-1:0] pkg_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkg_target_q <= CapNone;
+    end else begin
+      pkg_target_q <= raise_bound(pkg_cap_q, regs_lim_pkg_cfg_i.raise_step);
     end
   end
 
   // Set domain caps and detect floors
   logic  [NumDomains-1:0][       CapW-1:0] cap_q;
+  logic  [NumDomains-1:0][       CapW-1:0] target_q;
+  logic  [NumDomains-1:0][       CapW-1:0] rise_q;
   logic  [NumDomains-1:0]                  update_q;
   logic  [NumDomains-1:0]                  floor_q;
   logic  [NumDomains-1:0]                  floor_rise_q;
@@ -291,6 +328,7 @@ module mrt_dpc_limit
     logic  [       CapW-1:0] out_cur;
     logic  [       CapW-1:0] bound;
     logic  [       CapW-1:0] cap_d;
+    logic  [       CapW-1:0] rise;
     bind_e                   binding;
     logic                    bind_neg;
     logic                    latched_pos;
@@ -308,10 +346,11 @@ module mrt_dpc_limit
         min_cap(
             regs_lim_dom_cfg_i[d].sw_max, stale_q[d] ? regs_lim_dom_cfg_i[d].failsafe_cap : CapNone)
     );
+    assign rise = raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step);
     assign cap_d = (min_cap(
-        bound, raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step)
+        bound, rise
     ) < regs_lim_dom_cfg_i[d].cap_floor) ? regs_lim_dom_cfg_i[d].cap_floor : min_cap(
-        bound, raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step)
+        bound, rise
     );
 
     // Find the binding loop, long on a tie
@@ -375,57 +414,98 @@ module mrt_dpc_limit
         floor_rise_q[d] <= 1'b0;
       end
     end
+
+    // Keep the rate limit for the write-back
+    // A clear needs no term here. It sets the cap to 255, which is never below
+    // a rate limit, so the write-back then ignores this value.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rise_q[d] <= CapNone;
+      end else if (dom_cap_step && in_pass_q[d]) begin
+        rise_q[d] <= rise;
+      end
+    end
+
+    // Register the cap plus the raise step
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        target_q[d] <= CapNone;
+      end else if (clear || clear_domain[d]) begin
+        target_q[d] <= CapNone;
+      end else begin
+        target_q[d] <= raise_bound(cap_q[d], regs_lim_pkg_cfg_i.raise_step);
+      end
+    end
   end
 
   // Write back one integrator per cycle
   logic                    write;
   logic        [LoopW-1:0] write_loop;
   logic        [ CapW-1:0] applied;
+  logic        [ CapW-1:0] target;
+  logic        [ CapW-1:0] write_rise;
   logic                    hold;
   logic                    write_loop_in_pass;
-  logic signed [ SumW-1:0] track_sum;
-  logic        [ IntW-1:0] track;
+  logic signed [ OutW-1:0] write_out;
+  logic signed [PropW-1:0] write_prop;
+  logic                    write_pos;
+  logic signed [ SumW-1:0] track_applied_sum;
+  logic signed [ SumW-1:0] track_target_sum;
+  logic        [ IntW-1:0] track_applied;
+  logic        [ IntW-1:0] track_target;
   logic        [ IntW-1:0] integrator_d;
 
   assign write = busy_q && (step_q >= StepW'(StepWrite));
   assign write_loop = LoopW'(step_q - StepW'(StepWrite));
+  assign write_out = result_out_q[write_loop];
+  assign write_prop = result_prop_q[write_loop];
+  assign write_pos = result_pos_q[write_loop];
 
   always_comb begin
     applied            = pkg_cap_q;
+    target             = pkg_target_q;
+    write_rise         = pkg_rise_q;
     hold               = pkg_hold;
     write_loop_in_pass = 1'b1;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (write_loop == LoopW'(LoopCur + d)) begin
         applied            = cap_q[d];
+        target             = target_q[d];
+        write_rise         = rise_q[d];
         hold               = stale_q[d];
         write_loop_in_pass = in_pass_q[d];
       end
     end
   end
 
-  assign track_sum = $signed(
+  // Form both pull-back values in parallel, one add each
+  assign track_applied_sum = $signed(
       {{(SumW - IntW) {1'b0}}, applied, {IntFracW{1'b0}}}
   ) - $signed(
-      {result_prop_q[write_loop][PropW-1], result_prop_q[write_loop]}
+      {write_prop[PropW-1], write_prop}
   );
+  assign track_target_sum = $signed(
+      {{(SumW - IntW) {1'b0}}, target, {IntFracW{1'b0}}}
+  ) - $signed(
+      {write_prop[PropW-1], write_prop}
+  );
+  assign track_applied = clip_integrator(track_applied_sum);
+  assign track_target = clip_integrator(track_target_sum);
 
-  always_comb begin
-    if (track_sum < 0) begin
-      track = '0;
-    end else if (track_sum > IntMax) begin
-      track = IntMax[IntW-1:0];
-    end else begin
-      track = track_sum[IntW-1:0];
-    end
-  end
-
+  // Integrate the loop that set the cap under its rate limit, and track every other loop
+  // Only a loop with a positive error is kept a raise step above the cap. A
+  // loop whose error turns negative must be able to take the cap at once.
   always_comb begin
     if (hold) begin
       integrator_d = integrator_q[write_loop];
-    end else if (result_out_q[write_loop] == $signed(OutW'(applied))) begin
+    end else if (write_out < $signed(OutW'(applied))) begin
+      integrator_d = track_applied;
+    end else if ((write_out == $signed(OutW'(applied))) && (applied < write_rise)) begin
       integrator_d = result_icand_q[write_loop];
+    end else if (write_pos) begin
+      integrator_d = track_target;
     end else begin
-      integrator_d = track;
+      integrator_d = track_applied;
     end
   end
 

@@ -6,7 +6,7 @@ expects, what was seen, and which side is judged wrong. The tests are in
 
 ## 1. A transfer whose setup cycle falls before cycle 0 (model)
 
-Test: `dpc_reset_early_access`.
+Test: `dpc_reset_early_access` (listed as a known issue).
 
 Stimulus: reset for 16 cycles, then a transfer whose setup cycle is one or two
 cycles before cycle 0, while the core is still held by the reset synchronizer
@@ -26,9 +26,6 @@ the same cycle without PSLVERR and returns 0x44500101, the ID word, for the
 read and for the writes alike; it leaves CTRL unchanged.
 
 Judged: the model is wrong.
-
-Status: fixed in the model, which now refuses a first access with no setup
-cycle seen; the test passes and is off the known issues.
 
 ## 2. Reset values that differ between the unit sections and the register map (specification)
 
@@ -58,9 +55,6 @@ Judged: the specification is inconsistent. One set of values must be chosen
 and the other tables corrected. The Limiter section also says that with the
 reset values every gain is 0 and the loops output 255, which does not hold for
 the register map's values.
-
-Status: fixed in the specification. The unit sections no longer give reset
-values and refer to the section "Registers" for them.
 
 ## 3. The register checker's reset assertion fires on a transient (bound checker)
 
@@ -98,6 +92,15 @@ at time zero needs to wait for the first clock edge in reset.
 
 Test: `dpc_sweep_enable`.
 
+Status: the RTL now registers caps and integrators only of domains unmasked in
+cycle T. The current average of a domain masked during the microsecond update
+is now cancelled as the section "Power meter" (Clear during an update) says,
+and the test passes against the model. By a reading of its source, not by a
+run, the model still reads a cleared average stage by stage, which agrees with
+the new rule for the phases of this test but not for a mask that falls between
+the first and the third stage of the domain's job. The power meter's unit
+testbench (`mask_pulse`) covers those phases against its own model.
+
 Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
 3,000,000 under the package power of the forced telemetry, so the caps sit at
 their floor. CTRL is written to 0xD01 (domain 1 masked) and back to 0xF01 at
@@ -121,42 +124,23 @@ the mask to cycle T was added to the section after the RTL was integrated, so
 the designer should confirm which cycle is meant and change the RTL or the
 section.
 
-Status: fixed in the RTL, which now registers caps and integrators only of
-domains unmasked at the control tick. The cap differences are gone from
-`dpc_sweep_enable`; the test still fails on case 5.
-
-## 5. The current average of a domain masked during an update (RTL or specification)
-
-Test: `dpc_sweep_enable` (listed as a known issue).
-
-Stimulus: as in case 4, with telemetry of domain 1 forced to 1600 and 1400
-codes, CUR_AVG_K 6 and TICK.DIV 39, so an update runs every 40 cycles. In the
-first failing phase CTRL is written to 0xD01 at edge 11936 and back to 0xF01
-at edge 11939, so domain 1 is masked for three cycles, and DOM_CUR_AVG[1] is
-read 300 cycles later.
-
-Expected: the section "Power meter" (Enable and domain mask) clears every flop
-that belongs to a masked domain, the averages and their copies included, and
-gives the clear priority over every other update. The model reads 146 (0x92),
-which is seven updates from 0 (1400 x (1 - (63/64)^7)): the update that was
-running while the domain was masked adds nothing.
-
-Seen: the RTL reads 165 (0xA5), eight updates from 0. The update in flight
-during the mask still moves the cleared average one step toward the 1,400
-codes of a snapshot that was taken before the mask. This happens in 8 of the
-90 phases of the sweep.
-
-Judged: the section does not say whether the snapshot of a domain's current
-(taken at the tick, see Energy and averages) belongs to the domain and is
-cleared by its mask. Read as written, it is a flop of domain d, so the model
-is right and the RTL wrong. The designer should state the rule for a domain
-masked or unmasked during an update and align the RTL or the model with it.
-
 ## Weaknesses found on the way (not failures of the RTL or the model)
 
 ### A non-binding loop limits the rise of a cap (limiter anti-windup)
 
-Test: `dpc_rate_limit`, in its first form with the reset gains.
+Test: `dpc_rate_limit`, in its first form with the reset gains, and now
+`dpc_rate_limit_reset_gains`.
+
+Status: the section "Limiter" (Anti-windup) was revised and the RTL follows
+it. A loop with a positive error that does not set its cap is kept one raise
+step above it, so the caps of `dpc_rate_limit_reset_gains` climb from the floor
+to 255 within the script's 7 us. The tests of the package loops fail only
+their model check until the model follows the new rule, and are listed as
+known issues. A first form of the revision, which kept every loop above the
+cap one raise step over it whatever its error, held the package average about
+4 % over its limit in `dpc_cap_120`, `dpc_cap_150`, `dpc_cap_d1` and
+`dpc_cur_limited`, because a slow loop whose output fell by less than the
+raise step per tick could never take the cap.
 
 Stimulus: a long limit under the package power pulls the caps down to the
 floor, then the limit is lifted, with RAISE_STEP 6 and the current loops at
