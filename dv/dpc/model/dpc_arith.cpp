@@ -50,10 +50,17 @@ LoopResult pi_step(int64_t limit, int64_t average, const Gains& gains, uint32_t 
   return result;
 }
 
-uint32_t anti_windup(const LoopResult& result, uint32_t applied, uint32_t integrator, bool held) {
+uint32_t anti_windup(const LoopResult& result, uint32_t applied, uint32_t rise, uint32_t raise_step, uint32_t integrator,
+                     bool held) {
   if (held) return integrator;
-  if (result.output_raw == static_cast<int32_t>(applied)) return result.candidate;
-  return static_cast<uint32_t>(clip((static_cast<int64_t>(applied) << 16) - result.proportional, 0, kIntegratorMax));
+  const int64_t output = result.output_raw;
+  const uint32_t target = result.error > 0 ? std::min<uint32_t>(255, applied + raise_step) : applied;
+  auto pull_to = [&](uint32_t value) {
+    return static_cast<uint32_t>(clip((static_cast<int64_t>(value) << 16) - result.proportional, 0, kIntegratorMax));
+  };
+  if (output < applied) return pull_to(applied);
+  if (output == applied && applied < rise) return result.candidate;
+  return pull_to(target);
 }
 
 uint8_t next_cap(uint8_t cap, uint32_t bound, uint32_t raise_step, uint32_t floor) {

@@ -10,6 +10,7 @@ namespace {
 
 void reset_limiter_domain(LimiterState& limiter, int domain) {
   limiter.cap[domain] = 255;
+  limiter.rise[domain] = 255;
   limiter.cap_update[domain] = false;
   limiter.integrator[2 + domain] = kIntegratorNone;
   limiter.floor_count[domain] = 0;
@@ -25,6 +26,7 @@ void reset_limiter(LimiterState& limiter) {
   for (int loop = 0; loop < kMaxLoops; ++loop) limiter.integrator[loop] = kIntegratorNone;
   for (int domain = 0; domain < kMaxDomains; ++domain) reset_limiter_domain(limiter, domain);
   limiter.package_cap = 255;
+  limiter.package_rise = 255;
   limiter.pass_step = -1;
 }
 
@@ -77,14 +79,15 @@ void limiter_edge(const ModelState& current, const CycleView& view, ModelState& 
       }
     }
 
-    // Register the package cap
+    // Register the package cap and its rate limit
     if (step == 7) {
       const uint32_t raised = std::min<uint32_t>(255, now.package_cap + package.raise_step);
+      after.package_rise = static_cast<uint16_t>(raised);
       after.package_cap = static_cast<uint8_t>(std::min<uint32_t>({static_cast<uint32_t>(now.loop[0].output),
                                                                      static_cast<uint32_t>(now.loop[1].output), raised}));
     }
 
-    // Register the domain caps and follow the floor
+    // Register the domain caps with their rate limits, and follow the floor
     if (step == loops + 5) {
       for (int domain = 0; domain < domains; ++domain) {
         if (!now.unmasked[domain] || !view.active[domain]) continue;
@@ -94,6 +97,7 @@ void limiter_edge(const ModelState& current, const CycleView& view, ModelState& 
         if (now.stale[domain]) bound = std::min<uint32_t>(bound, limit.failsafe_cap);
         const uint8_t cap = next_cap(now.cap[domain], bound, package.raise_step, limit.cap_floor);
         after.cap[domain] = cap;
+        after.rise[domain] = static_cast<uint16_t>(std::min<uint32_t>(255, now.cap[domain] + package.raise_step));
         after.cap_update[domain] = cap != now.cap[domain];
 
         int binding = 2 + domain;
@@ -120,8 +124,9 @@ void limiter_edge(const ModelState& current, const CycleView& view, ModelState& 
       const int domain = loop - 2;
       if (package_loop || (now.unmasked[domain] && view.active[domain])) {
         const uint32_t applied = package_loop ? now.package_cap : now.cap[domain];
+        const uint32_t rise = package_loop ? now.package_rise : now.rise[domain];
         const bool held = package_loop ? now.any_stale : now.stale[domain];
-        after.integrator[loop] = anti_windup(now.loop[loop], applied, now.integrator[loop], held);
+        after.integrator[loop] = anti_windup(now.loop[loop], applied, rise, package.raise_step, now.integrator[loop], held);
       }
     }
   }

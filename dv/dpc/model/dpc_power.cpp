@@ -70,25 +70,22 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
   after.package_trip = now.package_power > settings.package_meter.peak_power;
   after.request_package_trip = after.package_trip && !now.package_trip;
 
-  // Run the energy and average update: job j passes its stages in cycles t + 1 + j to t + 4 + j,
-  // and a domain's current average is read in its first and third stage, so a clear by the
-  // domain mask between them mixes the old and the cleared value as the hardware does
+  // Run the energy and average update
   after.averages_done = false;
   const int domains = view.num_domains;
   if (now.update_step > 0) {
     const int step = now.update_step;
+
+    // Write each current average at the end of its job's last stage
     for (int domain = 0; domain < domains; ++domain) {
-      const int job = 3 + domain;
       const PowerDomain& state = now.domain[domain];
-      if (step == 1 + job) after.first_read[domain] = state.current_average;
-      if (step == 3 + job) {
-        const int64_t difference = static_cast<int64_t>(static_cast<uint64_t>(state.snapshot_current) << 20) -
-                                   static_cast<int64_t>(now.first_read[domain]);
-        const int shift = std::min<int>(state.snapshot_k, 20);
-        after.update_current[domain] = static_cast<uint64_t>(static_cast<int64_t>(state.current_average) + arithmetic_shift(difference, shift));
+      if (step == 7 + domain && state.average_pending) {
+        after.domain[domain].current_average = state.average_result;
+        after.domain[domain].average_pending = false;
       }
-      if (step == 4 + job && !state.snapshot_stale) after.domain[domain].current_average = now.update_current[domain];
     }
+
+    // Write the copies at the last edge of the update
     if (step == domains + 7) {
       after.energy = now.update_energy;
       after.long_average = now.update_long;
@@ -106,21 +103,23 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
       after.update_step = step + 1;
     }
   } else if (view.us_tick) {
+    // Take every job's inputs from the live values of the tick cycle
     const uint32_t power = now.package_power;
     after.update_power = power;
     after.update_energy = now.energy + power;
     after.update_long = average_step(now.long_average, power, settings.package_meter.long_avg_k);
     after.update_short = average_step(now.short_average, power, settings.package_meter.short_avg_k);
     for (int domain = 0; domain < domains; ++domain) {
+      const PowerDomain& state = now.domain[domain];
       PowerDomain& result = after.domain[domain];
-      result.snapshot_current = now.domain[domain].current;
-      result.snapshot_stale = now.domain[domain].stale;
-      result.snapshot_k = settings.meter[domain].cur_avg_k;
+      result.average_result = average_step(state.current_average, state.current, settings.meter[domain].cur_avg_k);
+      result.average_pending = !state.stale;
     }
     after.update_step = 1;
   }
 
-  // Clear the masked domains, over every other update
+  // Clear the masked domains, over every other update. The clear drops a domain's pending
+  // average job as well, so a mask pulse anywhere in the update leaves its average at 0.
   for (int domain = 0; domain < domains; ++domain) {
     if (!view.active[domain]) reset_power_domain(after.domain[domain]);
   }

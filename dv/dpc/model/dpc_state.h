@@ -242,9 +242,8 @@ struct PowerDomain {
   bool request_cur_trip = false;
   uint64_t current_average = 0;
   uint32_t current_average_copy = 0;
-  uint16_t snapshot_current = 0;
-  bool snapshot_stale = false;
-  uint8_t snapshot_k = 0;
+  uint64_t average_result = 0;
+  bool average_pending = false;
 };
 
 struct PowerState {
@@ -265,8 +264,6 @@ struct PowerState {
   uint64_t update_energy = 0;
   uint64_t update_long = 0;
   uint64_t update_short = 0;
-  uint64_t first_read[kMaxDomains] = {};
-  uint64_t update_current[kMaxDomains] = {};
 };
 
 // Limiter
@@ -282,8 +279,10 @@ struct LoopResult {
 struct LimiterState {
   uint32_t integrator[kMaxLoops] = {};
   uint8_t cap[kMaxDomains] = {};
+  uint16_t rise[kMaxDomains] = {};
   bool cap_update[kMaxDomains] = {};
   uint8_t package_cap = 255;
+  uint16_t package_rise = 255;
   uint32_t tick_count = 0;
   bool apply = false;
   int pass_step = -1;
@@ -342,7 +341,8 @@ int32_t port_base(uint32_t reference, uint32_t drop, int32_t offset);
 uint32_t correct_telemetry(uint32_t raw, int32_t offset, uint32_t gain);
 uint64_t average_step(uint64_t average, uint64_t input, uint32_t k);
 LoopResult pi_step(int64_t limit, int64_t average, const Gains& gains, uint32_t integrator);
-uint32_t anti_windup(const LoopResult& result, uint32_t applied, uint32_t integrator, bool held);
+uint32_t anti_windup(const LoopResult& result, uint32_t applied, uint32_t rise, uint32_t raise_step, uint32_t integrator,
+                     bool held);
 uint8_t next_cap(uint8_t cap, uint32_t bound, uint32_t raise_step, uint32_t floor);
 
 // Register words

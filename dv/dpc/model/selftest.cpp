@@ -251,10 +251,10 @@ void test_pi() {
   check("PI integrator candidate", over.candidate, 12482200);
   check("PI raw output", over.output_raw, -66);
   check("PI clipped output", over.output, 0);
-  // Applied 0, o = -66 is not 0: I = clip(0 x 2^16 - p) = 16,776,875
-  check("anti-windup pulls back a clipped loop", dpc::anti_windup(over, 0, 200u << 16, false), 16776875);
+  // Applied 0, o = -66 below it: I = clip(0 x 2^16 - p) = 16,776,875
+  check("anti-windup pulls back a clipped loop", dpc::anti_windup(over, 0, 4, 4, 200u << 16, false), 16776875);
   // Held loop keeps 13,107,200
-  check("held loop keeps its integrator", dpc::anti_windup(over, 0, 200u << 16, true), 13107200);
+  check("held loop keeps its integrator", dpc::anti_windup(over, 0, 4, 4, 200u << 16, true), 13107200);
 
   // Limit 1,000,000, average 990,000: 10,000 >>> 8 = 39; kp 1000 gives p = 39,000; ki 5000 gives q = 195,000
   // I = 100 << 16 = 6,553,600, icand = 6,748,600; o = 6,787,600 >>> 16 = 103
@@ -263,10 +263,33 @@ void test_pi() {
   dpc::LoopResult under = dpc::pi_step(1000000, 990000, gains, 100u << 16);
   check("PI error under the limit", under.error, 39);
   check("PI output under the limit", under.output, 103);
-  // Applied 103 equals o: I = icand = 6,748,600
-  check("binding loop integrates", dpc::anti_windup(under, 103, 100u << 16, false), 6748600);
-  // Applied 101 after the rate limit: I = 101 x 65,536 - 39,000 = 6,580,136
-  check("rate-limited loop is pulled back", dpc::anti_windup(under, 101, 100u << 16, false), 6580136);
+  // Cap 100 before the pass, raise_step 4: rise 104, applied 103 equals o and lies below rise, I = icand
+  check("binding loop integrates", dpc::anti_windup(under, 103, 104, 4, 100u << 16, false), 6748600);
+  // Cap 97 before the pass: rise 101 sets the cap, o = 103 above it and e > 0,
+  // target = min(255, 101 + 4) = 105, I = 105 x 65,536 - 39,000 = 6,842,280
+  check("rate-limited loop held one step above the cap", dpc::anti_windup(under, 101, 101, 4, 100u << 16, false), 6842280);
+  // Cap 99 before the pass: rise 103 sets the cap and equals o, so the loop does not integrate:
+  // target = 107, I = 107 x 65,536 - 39,000 = 6,973,352
+  check("loop at the rate limit held one step above", dpc::anti_windup(under, 103, 103, 4, 100u << 16, false), 6973352);
+  // Same loop with a raise_step of 0: target = applied = 101, I = 101 x 65,536 - 39,000 = 6,580,136
+  check("no headroom with a raise step of 0", dpc::anti_windup(under, 101, 101, 0, 100u << 16, false), 6580136);
+  // Applied 250 near the top: target = min(255, 254) = 254 with raise_step 4, o = 103 is below 250:
+  // pulled up to the applied value, I = 250 x 65,536 - 39,000 = 16,345,000
+  check("loop below the cap pulled up to it", dpc::anti_windup(under, 250, 254, 4, 100u << 16, false), 16345000);
+
+  // Limit 1,000,000, average 1,010,000: -10,000 >>> 8 = -40 (floor of -39.06); kp 1000 gives p = -40,000,
+  // ki 5000 gives q = -200,000; I = 110 << 16 = 7,208,960, icand = 7,008,960;
+  // o = 6,968,960 >>> 16 = 106 (106.34)
+  dpc::LoopResult negative = dpc::pi_step(1000000, 1010000, gains, 110u << 16);
+  check("PI negative error", negative.error, -40);
+  check("PI output with a negative error", negative.output_raw, 106);
+  // Applied 100, rise 104: o above applied and e < 0, so target = applied,
+  // I = 100 x 65,536 + 40,000 = 6,593,600
+  check("negative error pulled back to the cap", dpc::anti_windup(negative, 100, 104, 4, 110u << 16, false), 6593600);
+  // Applied 106 set by the rate limit (rise 106): o equals it with e < 0, target = 106,
+  // I = 106 x 65,536 + 40,000 = 6,986,816
+  check("negative error at the rate limit pulled back to it", dpc::anti_windup(negative, 106, 106, 4, 110u << 16, false),
+        6986816);
 
   // Error clip: (67,108,863 - 0) >>> 0 clips to 32767
   gains.err_shift = 0;
