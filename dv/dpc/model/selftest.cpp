@@ -742,6 +742,78 @@ void test_energy() {
   }
 }
 
+void test_clear_during_update() {
+  section("mask pulse and enable clear during an average update");
+  Bench bench;
+  bench.reset();
+  bench.tel_period = 4;
+  bench.write(kTick, 99);
+  bench.write(domain_register(0, kPwrCtrl), 400);
+  bench.write(domain_register(1, kPwrCtrl), (1u << 16) | 400);
+  bench.write(kCtrl, 0xF01);
+  for (int tick = 0; tick < 40; ++tick) wait_tick(bench);
+
+  // Every domain at 1600 x 100. Domain 0 has k = 0, so its copy is the current, 100. Domain 1 has
+  // k = 1: the difference to 100 << 20 goes 104,857,600, 52,428,800, ... 100, 50, 25, 13, 7, 4, 2, 1
+  // and stays at 1, so the average settles at 104,857,599 and its integer part is 99
+  check("domain 0 copy before the pulse", bench.state().power.domain[0].current_average_copy, 100);
+  check("domain 1 copy before the pulse", bench.state().power.domain[1].current_average_copy, 99);
+
+  // Mask domain 1 in cycles t + 5 to t + 7 of the update of tick t, inside its job (job 4, stages in
+  // t + 5 to t + 8). CTRL written with its setup in t + 2 takes effect in t + 5, and the second
+  // write, set up in t + 5, in t + 8
+  const uint64_t tick = bench.cycle() + 100;
+  bench.run_to(tick);
+  const uint64_t energy = bench.model.energy();
+  bench.run_to(tick + 2);
+  bench.write(kCtrl, 0xD01);
+  check("domain 1 live in t + 5", static_cast<int64_t>(bench.state().power.domain[1].current_average), 104857599);
+  bench.write(kCtrl, 0xF01);
+  check("domain 1 cleared in t + 8", static_cast<int64_t>(bench.state().power.domain[1].current_average), 0);
+  check("domain 1 copy reads 0 after its clear", bench.state().power.domain[1].current_average_copy, 0);
+
+  // Copies in t + N + 8 = t + 12. Domain 1's job was dropped by the clear, so its average stays at 0
+  // instead of the 104,857,599 + ((100 << 20) - 104,857,599) >>> 1 = 104,857,599 of its job.
+  // The package job adds 4 x 1600 x 100 = 640,000 to the energy as usual
+  bench.run_to(tick + 11);
+  check("no copies in t + 11", bench.state().power.averages_done, 0);
+  bench.run_to(tick + 12);
+  check("copies in t + 12 after the pulse", bench.state().power.averages_done, 1);
+  check("domain 1 average not written", static_cast<int64_t>(bench.state().power.domain[1].current_average), 0);
+  check("domain 1 copy stays 0", bench.state().power.domain[1].current_average_copy, 0);
+  check("domain 0 copy written as usual", bench.state().power.domain[0].current_average_copy, 100);
+  check("domain 2 copy written as usual", bench.state().power.domain[2].current_average_copy > 0, 1);
+  check("energy of the update", static_cast<int64_t>(bench.model.energy() - energy), 640000);
+
+  // Next update: domain 1 restarts from 0, 0 + ((100 << 20) - 0) >>> 1 = 50 << 20, copy 50
+  bench.run_to(tick + 112);
+  check("next update after the pulse", bench.state().power.averages_done, 1);
+  check("domain 1 restarts from the cleared average", bench.state().power.domain[1].current_average_copy, 50);
+
+  // Enable low in cycles t2 + 4 to t2 + 6 abandons the update of tick t2: no done pulse at all
+  const uint64_t second = tick + 200;
+  bench.run_to(second + 1);
+  bench.write(kCtrl, 0xF00);
+  bench.write(kCtrl, 0xF01);
+  int done = 0;
+  while (bench.cycle() < second + 40) {
+    done += bench.state().power.averages_done;
+    bench.edge();
+  }
+  check("abandoned update gives no done pulse", done, 0);
+  check("energy cleared by the enable", static_cast<int64_t>(bench.model.energy()), 0);
+
+  // The first tick after the enable returns starts a new update, which adds the 640,000 of
+  // the package power visible in its tick cycle
+  wait_tick(bench);
+  const uint64_t third = bench.cycle();
+  check("package power at the new tick", bench.model.package_power(), 640000);
+  bench.run_to(third + 12);
+  check("new update after the enable returns", bench.state().power.averages_done, 1);
+  check("energy of the new update", static_cast<int64_t>(bench.model.energy()), 640000);
+  check("PKG_POWER of the new update", bench.read(kPkgPower), 640000);
+}
+
 void test_stale() {
   section("stale domain: load line, fail-safe cap, stale power and held loops (D2, D3)");
   Bench bench;
@@ -839,6 +911,71 @@ void test_caps() {
   bench.edge();
   while (!bench.outs().cap_update[0]) bench.edge();
   check("cap rises by 4 again", bench.outs().cap_value[0], 108);
+}
+
+// Domain 0's loop with the given gains and limit, sw_max 100, a control tick at every update
+void start_current_loop(Bench& bench, uint32_t limit, uint32_t gains) {
+  bench.reset();
+  bench.write(domain_register(0, kPwrCtrl), 400);
+  bench.write(domain_register(0, 0x80), limit);
+  bench.write(domain_register(0, kLimCurGains), gains);
+  bench.write(domain_register(0, kLimCaps), 0x00108064);
+  bench.write(kCommit, 1u << 16);
+  bench.write(kLimCtl, 0x10040000);
+  bench.write(kCommit, 1u << 24);
+  bench.write(kCtrl, 0xF01);
+}
+
+// Wait for the next update's pass and check the cap in t + 25 and loop 2's integrator in t + 28
+void check_pass(Bench& bench, const std::string& name, int64_t cap, int64_t integrator) {
+  wait_tick(bench);
+  const uint64_t tick = bench.cycle();
+  bench.run_to(tick + 25);
+  check(name + " cap", bench.outs().cap_value[0], cap);
+  bench.run_to(tick + 28);
+  check(name + " integrator", bench.model.integrator(2), integrator);
+}
+
+void test_released_cap() {
+  section("released cap climbs by raise_step per control tick");
+  Bench bench;
+
+  // kp = ki = 0, limit 4095 against an average of 100: e = 3995 > 0, and only the
+  // anti-windup moves the integrator, so o = I >> 16
+  start_current_loop(bench, 4095, 0);
+
+  // Pass 1: o = 255, cap = max(16, min(255, 255, 100, rise 255)) = 100; o above the cap with e > 0,
+  // target = 104, I = 104 x 65,536 = 6,815,744
+  check_pass(bench, "sw_max pass 1", 100, 6815744);
+  // Pass 2: o = 104, cap = min(104, 100, rise 104) = 100, again pulled to 104 x 65,536
+  check_pass(bench, "sw_max pass 2", 100, 6815744);
+
+  // sw_max 255 from the next control tick. Each pass: o = c + 4 where c is the cap before it,
+  // rise = c + 4 sets the cap, o equals it but not below rise, so I = (c + 8) x 65,536
+  bench.write(domain_register(0, kLimCaps), 0x001080FF);
+  bench.write(kCommit, 1u << 16);
+  for (int step = 1; step <= 4; ++step) {
+    const int64_t cap = 100 + 4 * step;
+    check_pass(bench, "released pass " + std::to_string(step), cap, (cap + 4) << 16);
+  }
+}
+
+void test_negative_error() {
+  section("loop with a negative error pulled back to its cap");
+  Bench bench;
+
+  // Limit 50 against an average of 100 (k = 0): e = -50, kp = 2000 gives p = -100,000, ki = 1000 gives
+  // q = -50,000
+  start_current_loop(bench, 50, (1000u << 16) | 2000);
+
+  // Pass 1: icand = 16,711,680 - 50,000 = 16,661,680, o = 16,561,680 >>> 16 = 252, cap = 100 from
+  // sw_max. o is above the cap with e < 0, so target = 100: I = 100 x 65,536 + 100,000 = 6,653,600
+  check_pass(bench, "negative pass 1", 100, 6653600);
+  // Pass 2: icand = 6,603,600, o = 6,503,600 >>> 16 = 99, cap = min(99, 100, rise 104) = 99.
+  // o equals the cap below its rate limit, so the loop integrates: I = 6,603,600
+  check_pass(bench, "negative pass 2", 99, 6603600);
+  // Pass 3: icand = 6,553,600, o = 6,453,600 >>> 16 = 98, cap 98, I = 6,553,600
+  check_pass(bench, "negative pass 3", 98, 6553600);
 }
 
 void test_log() {
@@ -1035,8 +1172,11 @@ int main() {
   test_hold_release_prochot();
   test_telemetry();
   test_energy();
+  test_clear_during_update();
   test_stale();
   test_caps();
+  test_released_cap();
+  test_negative_error();
   test_log();
   test_sense_health();
   test_floor();
