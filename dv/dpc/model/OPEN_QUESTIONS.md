@@ -57,16 +57,7 @@ droop requests with the domain being active in the request cycle, as their
 sections say, and passes the power meter's and limiter's requests, which come
 from flops, whatever the enable is in that cycle.
 
-## Q6. Snapshot registers of a domain masked during an update
-
-The power meter section gives the stage in which each job reads the live
-average, and says that a clear by the mask between the reads is seen by each
-stage. It does not say whether the snapshot of a domain's current, stale flag
-and `cur_avg_k` taken at the tick is cleared by that domain's mask. The model
-clears them with the domain's other flops, and keeps the engine's pipeline
-registers.
-
-## Q7. APB transfers that break the protocol
+## Q6. APB transfers that break the protocol
 
 The registers section describes a setup cycle and two access cycles. It does
 not say what the slave does with an access cycle that has no setup cycle (for
@@ -75,7 +66,7 @@ model takes the first cycle with PSEL and PENABLE high and PREADY low as the
 first access cycle, with the address and direction of the latest setup cycle
 (0 and a read after reset).
 
-## Q8. A domain unmasked during a limiter pass
+## Q7. A domain unmasked during a limiter pass
 
 The limiter section takes `domain_mask[d]` as it was in the control tick
 cycle T for the domain caps and floor detection. It does not say whether a
