@@ -95,11 +95,11 @@ Test: `dpc_sweep_enable`.
 Status: the RTL now registers caps and integrators only of domains unmasked in
 cycle T. The current average of a domain masked during the microsecond update
 is now cancelled as the section "Power meter" (Clear during an update) says,
-and the test passes against the model. By a reading of its source, not by a
-run, the model still reads a cleared average stage by stage, which agrees with
-the new rule for the phases of this test but not for a mask that falls between
-the first and the third stage of the domain's job. The power meter's unit
-testbench (`mask_pulse`) covers those phases against its own model.
+and the test passes against the model. The model now drops a masked domain's
+job at the clear as well, and its self-test checks a mask pulse that falls
+inside domain 1's job, between its first and its last stage. The power
+meter's unit testbench (`mask_pulse`) covers the other phases against its own
+model.
 
 Stimulus: four domains, TICK.DIV 39, LIM_CTL.PERIOD_M1 0, a long limit of
 3,000,000 under the package power of the forced telemetry, so the caps sit at
@@ -134,9 +134,10 @@ Test: `dpc_rate_limit`, in its first form with the reset gains, and now
 Status: the section "Limiter" (Anti-windup) was revised and the RTL follows
 it. A loop with a positive error that does not set its cap is kept one raise
 step above it, so the caps of `dpc_rate_limit_reset_gains` climb from the floor
-to 255 within the script's 7 us. The tests of the package loops fail only
-their model check until the model follows the new rule, and are listed as
-known issues. A first form of the revision, which kept every loop above the
+to 255 within the script's 7 us. The reference model follows the revised
+rule too, so `dpc_cap_120`, `dpc_cap_150`, `dpc_cap_d1`, `dpc_cur_limited`,
+`dpc_rate_limit` and `dpc_rate_limit_reset_gains` pass their model check and
+are off the known issues. A first form of the revision, which kept every loop above the
 cap one raise step over it whatever its error, held the package average about
 4 % over its limit in `dpc_cap_120`, `dpc_cap_150`, `dpc_cap_d1` and
 `dpc_cur_limited`, because a slow loop whose output fell by less than the
