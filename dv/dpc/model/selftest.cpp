@@ -750,14 +750,20 @@ void test_clear_during_update() {
   bench.write(kTick, 99);
   bench.write(domain_register(0, kPwrCtrl), 400);
   bench.write(domain_register(1, kPwrCtrl), (1u << 16) | 400);
+  bench.write(domain_register(2, kPwrCtrl), 400);
   bench.write(kCtrl, 0xF01);
   for (int tick = 0; tick < 40; ++tick) wait_tick(bench);
 
-  // Every domain at 1600 x 100. Domain 0 has k = 0, so its copy is the current, 100. Domain 1 has
+  // Every domain at 1600 x 100. Domains 0 and 2 have k = 0, so their copies are the current, 100. Domain 1 has
   // k = 1: the difference to 100 << 20 goes 104,857,600, 52,428,800, ... 100, 50, 25, 13, 7, 4, 2, 1
   // and stays at 1, so the average settles at 104,857,599 and its integer part is 99
   check("domain 0 copy before the pulse", bench.state().power.domain[0].current_average_copy, 100);
   check("domain 1 copy before the pulse", bench.state().power.domain[1].current_average_copy, 99);
+  check("domain 2 copy before the pulse", bench.state().power.domain[2].current_average_copy, 100);
+
+  // New currents of 200 on domain 0 and 300 on domain 2, settled well before the next tick
+  bench.tel_cur[0] = 200;
+  bench.tel_cur[2] = 300;
 
   // Mask domain 1 in cycles t + 5 to t + 7 of the update of tick t, inside its job (job 4, stages in
   // t + 5 to t + 8). CTRL written with its setup in t + 2 takes effect in t + 5, and the second
@@ -774,16 +780,17 @@ void test_clear_during_update() {
 
   // Copies in t + N + 8 = t + 12. Domain 1's job was dropped by the clear, so its average stays at 0
   // instead of the 104,857,599 + ((100 << 20) - 104,857,599) >>> 1 = 104,857,599 of its job.
-  // The package job adds 4 x 1600 x 100 = 640,000 to the energy as usual
+  // Domains 0 and 2 take their new currents (k = 0), and the package job adds
+  // 1600 x (200 + 100 + 300 + 100) = 1,120,000 to the energy
   bench.run_to(tick + 11);
   check("no copies in t + 11", bench.state().power.averages_done, 0);
   bench.run_to(tick + 12);
   check("copies in t + 12 after the pulse", bench.state().power.averages_done, 1);
   check("domain 1 average not written", static_cast<int64_t>(bench.state().power.domain[1].current_average), 0);
   check("domain 1 copy stays 0", bench.state().power.domain[1].current_average_copy, 0);
-  check("domain 0 copy written as usual", bench.state().power.domain[0].current_average_copy, 100);
-  check("domain 2 copy written as usual", bench.state().power.domain[2].current_average_copy > 0, 1);
-  check("energy of the update", static_cast<int64_t>(bench.model.energy() - energy), 640000);
+  check("domain 0 copy written as usual", bench.state().power.domain[0].current_average_copy, 200);
+  check("domain 2 copy written as usual", bench.state().power.domain[2].current_average_copy, 300);
+  check("energy of the update", static_cast<int64_t>(bench.model.energy() - energy), 1120000);
 
   // Next update: domain 1 restarts from 0, 0 + ((100 << 20) - 0) >>> 1 = 50 << 20, copy 50
   bench.run_to(tick + 112);
@@ -803,15 +810,15 @@ void test_clear_during_update() {
   check("abandoned update gives no done pulse", done, 0);
   check("energy cleared by the enable", static_cast<int64_t>(bench.model.energy()), 0);
 
-  // The first tick after the enable returns starts a new update, which adds the 640,000 of
+  // The first tick after the enable returns starts a new update, which adds the 1,120,000 of
   // the package power visible in its tick cycle
   wait_tick(bench);
   const uint64_t third = bench.cycle();
-  check("package power at the new tick", bench.model.package_power(), 640000);
+  check("package power at the new tick", bench.model.package_power(), 1120000);
   bench.run_to(third + 12);
   check("new update after the enable returns", bench.state().power.averages_done, 1);
-  check("energy of the new update", static_cast<int64_t>(bench.model.energy()), 640000);
-  check("PKG_POWER of the new update", bench.read(kPkgPower), 640000);
+  check("energy of the new update", static_cast<int64_t>(bench.model.energy()), 1120000);
+  check("PKG_POWER of the new update", bench.read(kPkgPower), 1120000);
 }
 
 void test_stale() {
