@@ -72,7 +72,8 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
 
   // Run the energy and average update: job j passes its stages in cycles t + 1 + j to t + 4 + j,
   // and a domain's current average is read in its first and third stage, so a clear by the
-  // domain mask between them mixes the old and the cleared value as the hardware does
+  // domain mask between them mixes the old and the cleared value. The snapshot belongs to the
+  // engine and survives the mask.
   after.averages_done = false;
   const int domains = view.num_domains;
   if (now.update_step > 0) {
@@ -82,12 +83,12 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
       const PowerDomain& state = now.domain[domain];
       if (step == 1 + job) after.first_read[domain] = state.current_average;
       if (step == 3 + job) {
-        const int64_t difference = static_cast<int64_t>(static_cast<uint64_t>(state.snapshot_current) << 20) -
+        const int64_t difference = static_cast<int64_t>(static_cast<uint64_t>(now.snapshot_current[domain]) << 20) -
                                    static_cast<int64_t>(now.first_read[domain]);
-        const int shift = std::min<int>(state.snapshot_k, 20);
+        const int shift = std::min<int>(now.snapshot_k[domain], 20);
         after.update_current[domain] = static_cast<uint64_t>(static_cast<int64_t>(state.current_average) + arithmetic_shift(difference, shift));
       }
-      if (step == 4 + job && !state.snapshot_stale) after.domain[domain].current_average = now.update_current[domain];
+      if (step == 4 + job && !now.snapshot_stale[domain]) after.domain[domain].current_average = now.update_current[domain];
     }
     if (step == domains + 7) {
       after.energy = now.update_energy;
@@ -112,10 +113,9 @@ void power_edge(const ModelState& current, const Pins& pins, const CycleView& vi
     after.update_long = average_step(now.long_average, power, settings.package_meter.long_avg_k);
     after.update_short = average_step(now.short_average, power, settings.package_meter.short_avg_k);
     for (int domain = 0; domain < domains; ++domain) {
-      PowerDomain& result = after.domain[domain];
-      result.snapshot_current = now.domain[domain].current;
-      result.snapshot_stale = now.domain[domain].stale;
-      result.snapshot_k = settings.meter[domain].cur_avg_k;
+      after.snapshot_current[domain] = now.domain[domain].current;
+      after.snapshot_stale[domain] = now.domain[domain].stale;
+      after.snapshot_k[domain] = settings.meter[domain].cur_avg_k;
     }
     after.update_step = 1;
   }

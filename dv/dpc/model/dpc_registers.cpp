@@ -479,12 +479,16 @@ void registers_edge(const ModelState& current, const Pins& pins, const CycleView
   if (setup) {
     apb_next.address = pins.paddr & 0xFFF;
     apb_next.write = pins.pwrite;
+    apb_next.decoded = true;
   }
+  if (second_access) apb_next.decoded = false;
   apb_next.ready = first_access;
   apb_next.error = false;
   apb_next.read_data = 0;
+
+  // Refuse a transfer whose setup cycle fell in reset, because the slave took no decode for it
   if (first_access) {
-    const bool exists = register_exists(apb.address, num_domains);
+    const bool exists = apb.decoded && register_exists(apb.address, num_domains);
     const bool error = !exists || (apb.write && !register_writable(apb.address));
     apb_next.error = error;
     if (!error && !apb.write) {

@@ -137,6 +137,7 @@ struct ApbState {
   bool ready = false;
   bool error = false;
   uint32_t read_data = 0;
+  bool decoded = false;
 };
 
 struct RegisterState {
@@ -241,9 +242,6 @@ struct PowerDomain {
   bool request_cur_trip = false;
   uint64_t current_average = 0;
   uint32_t current_average_copy = 0;
-  uint16_t snapshot_current = 0;
-  bool snapshot_stale = false;
-  uint8_t snapshot_k = 0;
 };
 
 struct PowerState {
@@ -264,6 +262,9 @@ struct PowerState {
   uint64_t update_energy = 0;
   uint64_t update_long = 0;
   uint64_t update_short = 0;
+  uint16_t snapshot_current[kMaxDomains] = {};
+  bool snapshot_stale[kMaxDomains] = {};
+  uint8_t snapshot_k[kMaxDomains] = {};
   uint64_t first_read[kMaxDomains] = {};
   uint64_t update_current[kMaxDomains] = {};
 };

@@ -362,6 +362,32 @@ void test_reset_and_registers() {
   bench.reset();
   check("write abandoned by reset", bench.read(kTick), 399);
   check("transfer after a reset in mid-traffic", bench.access(false, kId).data, 0x44500101);
+
+  // Setup cycle one cycle before cycle 0, while the synchronizer still holds the core: the
+  // transfer is refused in cycle 1 with read data 0, and a write has no effect
+  for (int write = 0; write < 2; ++write) {
+    bench.pins = Pins();
+    bench.model.async_reset();
+    bench.model.edge(bench.pins);
+    bench.pins.rst_n = true;
+    bench.model.edge(bench.pins);
+    bench.pins.psel = true;
+    bench.pins.pwrite = write;
+    bench.pins.paddr = write ? kCtrl : kId;
+    bench.pins.pwdata = 0xF01;
+    bench.pins.pstrb = 0xF;
+    bench.model.edge(bench.pins);
+    bench.pins.penable = true;
+    bench.model.edge(bench.pins);
+    const std::string kind = write ? "early write" : "early read";
+    check(kind + " completes in cycle 1", bench.outs().pready, 1);
+    check(kind + " refused", bench.outs().pslverr, 1);
+    check(kind + " returns 0", bench.outs().prdata, 0);
+    bench.model.edge(bench.pins);
+    bench.pins.psel = false;
+    bench.pins.penable = false;
+    if (write) check("early write has no effect", bench.read(kCtrl), 0x00000F00);
+  }
 }
 
 void test_time_base() {
@@ -719,6 +745,31 @@ void test_energy() {
   }
 }
 
+void test_mask_during_update() {
+  section("domain mask cleared in the middle of an update");
+  Bench bench;
+  bench.reset();
+  bench.tel_cur[1] = 1400;
+  bench.write(domain_register(1, kPwrCtrl), (6u << 16) | 400);
+  bench.write(kCtrl, 0xF01);
+
+  // Tick in t = 800; domain 1 masked in cycles t + 1 to t + 3 by writes ending at edges t + 1 and t + 4
+  bench.run_to(798);
+  bench.write(kCtrl, 0xD01);
+  bench.write(kCtrl, 0xF01);
+  check("writes end at edge t + 4", static_cast<int64_t>(bench.cycle()), 804);
+
+  // Domain 1's job (j = 4) reads the cleared average in t + 5 and t + 7 but keeps the snapshot of
+  // 1400 taken at t: 0 + ((1400 << 20) - 0) >>> 6 = 22,937,600, integer part 21, copied at t + 11
+  bench.run_to(811);
+  check("current average not yet copied", bench.state().power.domain[1].current_average_copy, 0);
+  bench.run_to(812);
+  check("update from the snapshot survives the mask", bench.state().power.domain[1].current_average_copy, 21);
+  // Next update: 22,937,600 + (1,468,006,400 - 22,937,600) >>> 6 = 45,516,800, integer part 43
+  bench.run_to(1212);
+  check("next update", bench.read(domain_register(1, 0xD0)), 43);
+}
+
 void test_stale() {
   section("stale domain: load line, fail-safe cap, stale power and held loops (D2, D3)");
   Bench bench;
@@ -1012,6 +1063,7 @@ int main() {
   test_hold_release_prochot();
   test_telemetry();
   test_energy();
+  test_mask_during_update();
   test_stale();
   test_caps();
   test_log();

@@ -60,20 +60,26 @@ from flops, whatever the enable is in that cycle.
 ## Q6. Snapshot registers of a domain masked during an update
 
 The power meter section gives the stage in which each job reads the live
-average, and says that a clear by the mask between the reads is seen by each
-stage. It does not say whether the snapshot of a domain's current, stale flag
-and `cur_avg_k` taken at the tick is cleared by that domain's mask. The model
-clears them with the domain's other flops, and keeps the engine's pipeline
-registers.
+average, and says that a live value changes between these reads only when it
+is cleared by the enable or the domain mask. It does not say whether the
+snapshot of a domain's current, stale flag and `cur_avg_k` taken at the tick
+is cleared by that domain's mask. The model keeps the snapshot, as part of
+the update engine, and clears only the live average, its copy and the meter.
+A domain masked for a few cycles before its job therefore gets
+`0 + ((I << 20) - 0) >>> k` from its snapshot.
 
-## Q7. APB transfers that break the protocol
+## Q7. APB transfers that begin in reset or break the protocol
 
-The registers section describes a setup cycle and two access cycles. It does
-not say what the slave does with an access cycle that has no setup cycle (for
-example after a reset in mid-transfer, if the master keeps PENABLE high). The
-model takes the first cycle with PSEL and PENABLE high and PREADY low as the
-first access cycle, with the address and direction of the latest setup cycle
-(0 and a read after reset).
+The registers section describes a setup cycle and two access cycles and takes
+the decode in the setup cycle. It does not say how a transfer ends whose setup
+cycle falls while the core is still held by the reset synchronizer (one or two
+cycles before cycle 0), nor what the slave does with an access cycle that has
+no setup cycle. The model takes no decode in reset, so such a transfer
+completes one cycle after its first access cycle out of reset with PSLVERR,
+read data 0 and no effect, following the requirement that no port accepts a
+transfer while the logic behind it is in reset. Otherwise the model takes the
+first cycle with PSEL and PENABLE high and PREADY low as the first access
+cycle, with the address and direction of the latest setup cycle.
 
 ## Q8. A domain unmasked during a limiter pass
 
