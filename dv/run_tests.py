@@ -16,6 +16,10 @@ the run.
 Every command gets MRT_RTL_ROOT, MRT_BUILD_ROOT, MRT_TEST_NAME and
 MRT_TEST_LOG in its environment.
 
+Each build step and test is timed: its wall time and the CPU time (user and
+system) of its command and every process below it that was waited for. The
+times go to times.tsv in the log folder, and the closing lines add them up.
+
 With --needed-builds, a list's build steps run only until the program of every
 picked test is there, where each such program lies below MRT_BUILD_ROOT; a
 test whose program lies elsewhere still gets every build step. The mutant
@@ -84,8 +88,19 @@ def parse_known(path):
     return known
 
 
+def stop_group(pid, finished):
+    """Stop a process group that ran past its time-out, gently first."""
+    for sig in (signal.SIGTERM, signal.SIGKILL):
+        try:
+            os.killpg(pid, sig)
+        except ProcessLookupError:
+            return
+        if finished.wait(5):
+            return
+
+
 def run_command(entry, log_path, env):
-    """Run one command into its log; return (exit code or None, seconds)."""
+    """Run one command into its log; return (exit code or None, wall s, CPU s)."""
     env = dict(env, MRT_TEST_NAME=entry.name, MRT_TEST_LOG=str(log_path))
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -95,25 +110,36 @@ def run_command(entry, log_path, env):
             ["bash", "-c", entry.command], cwd=ROOT, env=env,
             stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
             start_new_session=True)
-        try:
-            code = process.wait(timeout=entry.timeout)
-        except subprocess.TimeoutExpired:
-            for sig, grace in ((signal.SIGTERM, 5), (signal.SIGKILL, 5)):
-                try:
-                    os.killpg(process.pid, sig)
-                except ProcessLookupError:
-                    break
-                try:
-                    process.wait(timeout=grace)
-                    break
-                except subprocess.TimeoutExpired:
-                    continue
-            code = None
+
+        # Reap the command with wait4, which also gives the CPU time of every
+        # process below it that was waited for; a timer stops it at its time-out
+        finished = threading.Event()
+        timed_out = threading.Event()
+
+        def expire():
+            timed_out.set()
+            stop_group(process.pid, finished)
+
+        timer = threading.Timer(entry.timeout, expire)
+        timer.daemon = True
+        timer.start()
+        while True:
+            try:
+                _, status, usage = os.wait4(process.pid, 0)
+                break
+            except InterruptedError:
+                continue
+        finished.set()
+        timer.cancel()
+        code = os.waitstatus_to_exitcode(status)
+        process.returncode = code
     seconds = time.monotonic() - start
-    if code is None:
+    cpu = usage.ru_utime + usage.ru_stime
+    if timed_out.is_set():
+        code = None
         with open(log_path, "a") as log:
             log.write(f"\nrunner: wall-clock time-out after {entry.timeout} s\n")
-    return code, seconds
+    return code, seconds, cpu
 
 
 def judge(code, log_path):
@@ -190,17 +216,21 @@ def main():
     sys.stdout.flush()
 
     results = {}
+    times = []
     lock = threading.Lock()
+    run_start = time.monotonic()
 
-    def report(test, status, reason, code, seconds, log_path):
+    def report(test, status, reason, code, seconds, log_path, cpu=0.0):
         is_known = test.name in known
         shown = status
         if is_known:
             shown = "KNOWN-FAIL" if status != "PASS" else "KNOWN-PASS"
         with lock:
             results[test.name] = (status, code, seconds, is_known)
+            if status != "BUILD":
+                times.append(("test", test.name, status, seconds, cpu))
             note = f" ({reason})" if reason else ""
-            print(f"{shown:10} {test.name}  {seconds:.1f} s{note}")
+            print(f"{shown:10} {test.name}  {seconds:.1f} s, {cpu:.1f} s CPU{note}")
             if status != "PASS" and not is_known:
                 print(f"    log: {log_path}")
                 if status != "BUILD":
@@ -210,9 +240,9 @@ def main():
     # Tests, in parallel
     def run_one(test):
         log_path = log_dir / f"{test.name}.log"
-        code, seconds = run_command(test, log_path, env)
+        code, seconds, cpu = run_command(test, log_path, env)
         status, reason = judge(code, log_path)
-        report(test, status, reason, code, seconds, log_path)
+        report(test, status, reason, code, seconds, log_path, cpu)
 
     # Build each list in order, the lists side by side, and queue a list's
     # tests as soon as its own builds are done
@@ -229,8 +259,13 @@ def main():
             with lock:
                 print(f"{'BUILD':10} {build.command}")
                 sys.stdout.flush()
-            code, seconds = run_command(build, log_path, env)
+            code, seconds, cpu = run_command(build, log_path, env)
             status, reason = judge_build(code)
+            with lock:
+                times.append(("build", f"{slug}-{number}", status, seconds, cpu))
+                print(f"{'BUILT' if status == 'PASS' else 'BUILD-END':10} {build.command}  "
+                      f"{seconds:.1f} s, {cpu:.1f} s CPU")
+                sys.stdout.flush()
             if status != "PASS":
                 with lock:
                     print(f"{'BUILD-FAIL':10} {build.command}  {seconds:.1f} s ({reason})")
@@ -253,6 +288,15 @@ def main():
             for name, (status, code, seconds, _) in sorted(results.items()):
                 out.write(f"{name}\t{status}\t{'' if code is None else code}\t{seconds:.1f}\n")
 
+    # Times, longest CPU first
+    wall = time.monotonic() - run_start
+    with open(log_dir / "times.tsv", "w") as out:
+        out.write("kind\tname\tstatus\twall_s\tcpu_s\n")
+        for kind, name, status, seconds, cpu in sorted(times, key=lambda t: -t[4]):
+            out.write(f"{kind}\t{name}\t{status}\t{seconds:.1f}\t{cpu:.1f}\n")
+    build_cpu = sum(t[4] for t in times if t[0] == "build")
+    test_cpu = sum(t[4] for t in times if t[0] == "test")
+
     # Summary
     passed = sorted(n for n, r in results.items() if not r[3] and r[0] == "PASS")
     failed = sorted(n for n, r in results.items() if not r[3] and r[0] != "PASS")
@@ -270,6 +314,9 @@ def main():
               f"{len(known_failed)} failed, {len(known_passed)} passed")
     if not results:
         print("runner: no test ran")
+    print(f"runner: {wall:.0f} s wall, {build_cpu + test_cpu:.0f} s CPU "
+          f"({build_cpu:.0f} s in builds, {test_cpu:.0f} s in tests), "
+          f"times in {log_dir / 'times.tsv'}")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or not results else 0
 
