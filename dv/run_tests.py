@@ -247,7 +247,7 @@ def main():
     # Build each list in order, the lists side by side, and queue a list's
     # tests as soon as its own builds are done
     def build_list(pool, path, builds, tests):
-        slug = re.sub(r"[^A-Za-z0-9]+", "_", list_name(path))
+        slug = re.sub(r"[^A-Za-z0-9]+", "_", f"{list_name(path)}/{path.stem}")
         programs = [test_program(test, env) for test in tests]
         for number, build in enumerate(builds, start=1):
             if args.needed_builds and all(program and program.exists() for program in programs):

@@ -58,6 +58,28 @@ apply_change() {
   echo "$file:$line"
 }
 
+# Top-level model builds share one set of bench objects and leave out the
+# waveform support that no mutant test uses. Each starts from the objects of
+# the unchanged build in $work/base, which lies as deep as a mutant's build so
+# that the generated makefiles match, and compiles only what its change touches.
+base_env=(HARNESS_DIR="$work/harness" TRACE=0 RELOCATABLE=1)
+sim_env=(HARNESS_DIR="$work/harness" TRACE=0 REUSE_FROM="$work/base/build/sim/obj")
+
+# Build the unchanged model once; shares that run side by side wait on the lock
+build_base() {
+  local base=$work/base
+  mkdir -p "$base"
+  (
+    flock 9
+    if ! diff -rq "$root/rtl" "$base/rtl" > /dev/null 2>&1; then
+      rm -rf "$base/rtl"
+      cp -r "$root/rtl" "$base/rtl"
+    fi
+    env MRT_RTL_ROOT="$base/rtl" MRT_BUILD_ROOT="$base/build" "${base_env[@]}" \
+      make -s -f "$root/dv/sim/sim.mk" > "$base/build.log" 2>&1
+  ) 9> "$work/base.lock"
+}
+
 # Run one mutant and write its verdict
 run_one() {
   local id=$1 row unit file line test_name dir
@@ -76,7 +98,7 @@ run_one() {
   shopt -s nullglob
   lists+=("$root"/dv/tb/*/tests.txt)
   shopt -u nullglob
-  MRT_RTL_ROOT=$dir/rtl MRT_BUILD_ROOT=$dir/build \
+  env MRT_RTL_ROOT="$dir/rtl" MRT_BUILD_ROOT="$dir/build" "${sim_env[@]}" \
     python3 "$root/dv/run_tests.py" --jobs 1 --needed-builds --only "$test_name" \
     --log-dir "$dir/tests" --results "$dir/results.tsv" "${lists[@]}" > "$dir/run.log" 2>&1 || true
 
@@ -170,6 +192,16 @@ closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^waived/' | wc -l)
 total=$(printf '%s\n' "$rows" | wc -l)
 echo "mutants: $total rows, $closed waived, running the proofs and tests of the others $jobs at a time"
 mkdir -p "$work"
+
+# Build the unchanged top level first when a test of an open row runs it
+top_tests=$(awk '/\/sim\/mrt_sim / { printf "%s ", $1 }' "$root/dv/tests/tests.txt")
+if printf '%s\n' "$rows" | awk -F'\t' -v names="$top_tests" \
+  'BEGIN { n = split(names, t, " "); for (i = 1; i <= n; i++) top[t[i]] = 1 } $9 == "open" && ($7 in top) { found = 1 } END { exit !found }'; then
+  echo "mutants: building the unchanged top level for the mutants to start from"
+  if ! build_base; then
+    echo "mutants: the unchanged top level does not build (see $work/base/build.log); each mutant builds from scratch"
+  fi
+fi
 
 # Prove the equivalent rows and run the open ones in one pool
 {
