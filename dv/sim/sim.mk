@@ -37,11 +37,20 @@ COVERAGE ?= $(if $(filter 1,$(MRT_COVERAGE)),1,0)
 CHECKERS ?= 1
 
 # C++ optimization of the model's eval code, its run-once code and the
-# Verilator runtime. The runtime gets -O3 because the assertion control query
-# that every bound assertion makes on every clock edge lives there.
+# Verilator runtime. The run-once code is left unoptimized, because with
+# coverage it holds one very large function that is slow to optimize. The
+# runtime gets -O3 because the assertion control query that every bound
+# assertion makes on every clock edge lives there.
 OPT_FAST ?= -O2
-OPT_SLOW ?= -O1
+OPT_SLOW ?= -O0
 OPT_GLOBAL ?= -O3
+
+# Coverage builds are linked with link-time optimization, which inlines that
+# query into the model, where coverage makes it several times for each bound
+# assertion. Other builds spend far less time in it and would lose the reuse
+# of unchanged objects, so they are compiled as usual.
+LTO ?= $(COVERAGE)
+LTO_FLAGS := $(if $(filter 1,$(LTO)),-CFLAGS -flto -LDFLAGS "-flto=$(JOBS) -O2")
 MODEL_CPP := $(shell grep -L 'int main' $(ROOT)/dv/model/*.cpp 2>/dev/null)
 MODEL ?= $(if $(shell grep -l 'make_reference_model' $(MODEL_CPP) /dev/null 2>/dev/null),1,0)
 
@@ -93,7 +102,7 @@ VERILATOR_FLAGS := --cc --exe --top-module mrt_top \
   --x-assign unique --x-initial unique --assert -Wno-fatal \
   -GENABLE_TRACKING=$(ENABLE_TRACKING) -GENABLE_SHEDDING=$(ENABLE_SHEDDING) \
   $(if $(filter 1,$(TRACE)),--trace) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
-  -CFLAGS "$(CXX_FLAGS) $(PARAM_DEFINES)"
+  -CFLAGS "$(CXX_FLAGS) $(PARAM_DEFINES)" $(LTO_FLAGS)
 MODEL_MAKEFLAGS := OPT_FAST=$(OPT_FAST) OPT_SLOW=$(OPT_SLOW) OPT_GLOBAL=$(OPT_GLOBAL)
 CHECKER_ARGS := $(if $(filter 1,$(USE_CHECKERS)),-F $(CHECKERS_LIST))
 BUILD_STAMP := $(VERILATOR_FLAGS) $(CHECKER_ARGS) $(MODEL_MAKEFLAGS) $(HARNESS_OBJS)
