@@ -7,7 +7,9 @@
 # to build/mutants/<id>/rtl, applies the row's change there and runs the row's
 # test against the copy, with MRT_RTL_ROOT and MRT_BUILD_ROOT pointing into
 # build/mutants/<id>/. Only the build steps that the test's program needs are
-# run. A mutant is killed only if the test fails by its own checks, that is
+# run. A top-level mutant starts from the objects of one build of the unchanged
+# RTL (build/mutants/base) and compiles only the model files that its change
+# touches. A mutant is killed only if the test fails by its own checks, that is
 # its log holds a line that begins with "TEST FAILED" (the cycle watchdog
 # reports so too) or an assertion failure. A build error, a crash without such
 # a line or a wall-clock time-out kills nothing and is reported apart. A row
