@@ -100,7 +100,17 @@ run_one() {
   shopt -s nullglob
   lists+=("$root"/dv/tb/*/tests.txt "$root"/dv/dpc/tests/tests.txt "$root"/dv/dpc/tb/*/tests.txt)
   shopt -u nullglob
-  env MRT_RTL_ROOT="$dir/rtl" MRT_BUILD_ROOT="$dir/build" "${sim_env[@]}" \
+  # Build only the droop and power controller's domain count that the test runs
+  local domain_env=()
+  case $unit in
+    dpc/*)
+      case $test_name in
+        *_d1 | *_one_domain) domain_env=(DOMAIN_BUILDS=1) ;;
+        *) domain_env=(DOMAIN_BUILDS=4) ;;
+      esac
+      domain_env+=("VL_OPT=OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1") ;;
+  esac
+  env MRT_RTL_ROOT="$dir/rtl" MRT_BUILD_ROOT="$dir/build" "${sim_env[@]}" "${domain_env[@]}" \
     python3 "$root/dv/run_tests.py" --jobs 1 --needed-builds --only "$test_name" \
     --log-dir "$dir/tests" --results "$dir/results.tsv" "${lists[@]}" > "$dir/run.log" 2>&1 || true
 

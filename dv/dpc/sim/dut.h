@@ -71,6 +71,7 @@ class DesignStopped : public std::runtime_error {
 // Returns nullptr and a reason when this binary has no such build
 std::unique_ptr<Dut> make_dut(const DutConfig& config, std::string& reason);
 std::string dut_build_info();
+std::string dut_builds();
 
 // One factory per verilated domain count
 std::unique_ptr<Dut> make_dut_d4(const DutConfig& config);

@@ -23,7 +23,9 @@ CHECKERS ?= 1
 
 RTL_LIST := $(MRT_RTL_ROOT)/mrt_dpc.f
 REGS_CSV ?= $(ROOT)/sw/mrt_dpc_regs.csv
-REGS_TABLE := $(BUILD)/dpc_regs_table.inc
+# Harness objects, compiled once for each set of flags; the mutant runner
+# points HARNESS_DIR at a folder that all its mutants share
+HARNESS_DIR ?=
 CHECKERS_DIR := $(ROOT)/dv/dpc/checkers
 CHECKERS_LIST := $(CHECKERS_DIR)/checkers.f
 
@@ -39,7 +41,9 @@ USE_CHECKERS := $(if $(and $(filter 1,$(CHECKERS)),$(wildcard $(CHECKERS_LIST)),
 
 SIM_BIN := $(BUILD)/mrt_dpc_sim
 NORTL_BIN := $(BUILD)/mrt_dpc_sim_nortl
-DOMAIN_BUILDS := 4 1
+# The domain counts built into the binary; a mutant run builds only the one
+# its test needs
+DOMAIN_BUILDS ?= 4 1
 
 CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
   main.cpp options.cpp plant.cpp apb_master.cpp reg_map.cpp report.cpp bench.cpp scenario.cpp stimulus.cpp \
@@ -52,16 +56,24 @@ CHECKER_FILES := $(shell find $(CHECKERS_DIR) -type f 2>/dev/null)
 
 VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 OPT := -O2
-CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(MODEL_DIR) -I$(BUILD)
+CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(MODEL_DIR)
 VL_DEFINES := -DVM_TRACE=$(TRACE) -DVM_COVERAGE=$(COVERAGE) -DMRT_CHECKERS=$(USE_CHECKERS)
+HARNESS_KEY := $(shell echo '$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) $(REGS_CSV)' | md5sum | cut -c1-10)
+HARNESS_OBJ_DIR := $(if $(HARNESS_DIR),$(HARNESS_DIR)/dpc-$(HARNESS_KEY),$(BUILD)/harness)
+REGS_TABLE := $(HARNESS_OBJ_DIR)/dpc_regs_table.inc
+CORE_OBJECTS := $(patsubst $(SIM_DIR)/%.cpp,$(HARNESS_OBJ_DIR)/%.o,$(CORE_SOURCES))
 VL_INCLUDES := -isystem $(VERILATOR_ROOT)/include -isystem $(VERILATOR_ROOT)/include/vltstd
+
+# Optimization of the verilated C++; the mutant runner lowers it, because its
+# short tests spend more time compiling than running
+VL_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 # Each domain count is verilated under its own class prefix, so that one
 # binary holds both builds and --domains picks one at run time
 VERILATOR_FLAGS := --cc --build -j $(JOBS) --top-module mrt_dpc_top \
   --x-assign unique --x-initial unique --assert -Wno-fatal \
   $(if $(filter 1,$(TRACE)),--trace) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+  -MAKEFLAGS "$(VL_OPT)" \
   -CFLAGS "-std=c++17"
 
 .PHONY: all nortl selftest clean-dpc-sim
@@ -85,29 +97,38 @@ endef
 $(foreach count,$(DOMAIN_BUILDS),$(eval $(call domain_build,$(count))))
 
 DOMAIN_OBJECTS := $(foreach count,$(DOMAIN_BUILDS),$(BUILD)/dut_d$(count).o)
+BUILD_DEFINES := -DDPC_BUILD_D4=$(if $(filter 4,$(DOMAIN_BUILDS)),1,0) \
+  -DDPC_BUILD_D1=$(if $(filter 1,$(DOMAIN_BUILDS)),1,0)
 DOMAIN_LIBS := $(foreach count,$(DOMAIN_BUILDS),$(BUILD)/obj$(count)/Vdpc$(count)__ALL.a)
 
 # Register field table, taken from the register header's source
+# Each file is written under a name of its own and then moved, so that
+# mutant builds that share the folder never see half a file.
 $(REGS_TABLE): $(REGS_CSV) $(SIM_DIR)/sim.mk
 	@test -f $(REGS_CSV) || { echo "sim.mk: $(REGS_CSV) is missing"; exit 1; }
-	@mkdir -p $(BUILD)
-	sed -e 's/\\/\\\\/g; s/"/\\"/g; s/.*/"&\\n"/' $(REGS_CSV) > $@
+	@mkdir -p $(HARNESS_OBJ_DIR)
+	sed -e 's/\\/\\\\/g; s/"/\\"/g; s/.*/"&\\n"/' $(REGS_CSV) > $@.$$$$ && mv -f $@.$$$$ $@
+
+# Harness objects
+$(HARNESS_OBJ_DIR)/%.o: $(SIM_DIR)/%.cpp $(HEADERS) $(REGS_TABLE)
+	$(CXX) $(OPT) $(CXX_FLAGS) -I$(HARNESS_OBJ_DIR) $(VL_DEFINES) -c -o $@.$$$$ $< && mv -f $@.$$$$ $@
 
 # Verilator's runtime is compiled into each folder; link it once
-$(SIM_BIN): $(REGS_TABLE) $(CORE_SOURCES) $(HEADERS) $(MODEL_SOURCES) $(SIM_DIR)/dut_select.cpp $(DOMAIN_OBJECTS) $(MODEL_LINK)
+$(SIM_BIN): $(CORE_OBJECTS) $(HEADERS) $(MODEL_SOURCES) $(SIM_DIR)/dut_select.cpp $(DOMAIN_OBJECTS) $(MODEL_LINK)
 	@echo "sim.mk: linking mrt_dpc_sim (model $(MODEL))"
-	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) -o $@ $(CORE_SOURCES) $(MODEL_SOURCES) $(SIM_DIR)/dut_select.cpp \
-	  $(DOMAIN_OBJECTS) $(DOMAIN_LIBS) $(BUILD)/obj4/libverilated.a $(MODEL_LINK) -lpthread -latomic -lz
+	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) $(BUILD_DEFINES) -o $@ $(CORE_OBJECTS) $(MODEL_SOURCES) \
+	  $(SIM_DIR)/dut_select.cpp $(DOMAIN_OBJECTS) $(DOMAIN_LIBS) \
+	  $(BUILD)/obj$(firstword $(DOMAIN_BUILDS))/libverilated.a $(MODEL_LINK) -lpthread -latomic -lz
 
 $(MODEL_LIB): $(wildcard $(MODEL_DIR)/*.h $(MODEL_DIR)/*.cpp $(MODEL_DIR)/Makefile)
 	cd $(ROOT) && $(MAKE) -f $(MODEL_DIR)/Makefile
 
 nortl: $(NORTL_BIN)
 
-$(NORTL_BIN): $(REGS_TABLE) $(CORE_SOURCES) $(HEADERS) $(SIM_DIR)/dut_none.cpp $(SIM_DIR)/model_none.cpp $(SIM_DIR)/sim.mk
+$(NORTL_BIN): $(CORE_OBJECTS) $(HEADERS) $(SIM_DIR)/dut_none.cpp $(SIM_DIR)/model_none.cpp $(SIM_DIR)/sim.mk
 	@mkdir -p $(BUILD)
 	@echo "sim.mk: building the harness without RTL"
-	$(CXX) $(OPT) $(CXX_FLAGS) -o $@ $(CORE_SOURCES) $(SIM_DIR)/dut_none.cpp $(SIM_DIR)/model_none.cpp
+	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) -o $@ $(CORE_OBJECTS) $(SIM_DIR)/dut_none.cpp $(SIM_DIR)/model_none.cpp
 
 selftest: $(NORTL_BIN)
 	$(NORTL_BIN) selftest
