@@ -35,6 +35,40 @@ module mrt_dpc_power_chk
     input logic [PkgPowW-1:0] pkg_power_q
 );
 
+  // Count clock edges in reset
+  // The reset check waits for one edge in reset, because the flops take an
+  // asynchronous reset only after the evaluation in which the reset falls, and
+  // from a random start they take it at the first edge.
+  logic [1:0] chk_reset_edges_q;
+
+  initial chk_reset_edges_q = '0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      chk_reset_edges_q <= '0;
+    end else if (chk_reset_edges_q != 2'd3) begin
+      chk_reset_edges_q <= chk_reset_edges_q + 2'd1;
+    end
+  end
+
+  // Results in reset
+  logic chk_log_valid;
+
+  always_comb begin
+    chk_log_valid = pwr_log_pkg_trip_o.valid;
+    for (int d = 0; d < NumDomains; d++) begin
+      chk_log_valid |= pwr_log_telem_lost_o[d].valid | pwr_log_telem_returned_o[d].valid |
+          pwr_log_cur_trip_o[d].valid;
+    end
+  end
+
+  a_reset_clear :
+  assert property (@(posedge clk_i) (!rst_ni && chk_reset_edges_q != '0) |->
+      (pwr_all_meter_o == '0 && !pwr_all_pkg_trip_o && pwr_regs_pkg_power_o == '0 &&
+       pwr_regs_energy_o == '0 && pwr_all_pkg_avg_o == '0 && pwr_all_cur_avg_o == '0 &&
+       !pwr_lim_avg_done_o && !chk_log_valid))
+  else $error("power meter results not clear in reset");
+
   localparam int unsigned HalfW = EnergyW / 2;
   localparam int unsigned UpdateCycles = NumDomains + 8;
   localparam int unsigned GapW = $clog2(UpdateCycles + 1);
