@@ -5,6 +5,7 @@
 // Checker modules
 mrt_dpc_droop_chk.sv
 mrt_dpc_limit_chk.sv
+mrt_dpc_limit_pi_chk.sv
 mrt_dpc_log_chk.sv
 mrt_dpc_power_chk.sv
 mrt_dpc_regs_chk.sv

@@ -2,6 +2,7 @@
 
 `include "mrt_dpc_droop_bind.svh"
 `include "mrt_dpc_limit_bind.svh"
+`include "mrt_dpc_limit_pi_bind.svh"
 `include "mrt_dpc_log_bind.svh"
 `include "mrt_dpc_power_bind.svh"
 `include "mrt_dpc_regs_bind.svh"
