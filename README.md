@@ -10,7 +10,13 @@ to coarse-only timing while the rail stays up.
 
 The block is written in SystemVerilog for a 400 MHz core clock. What is seen
 at its ports and registers is specified in `doc/interface.rst`. This is
-release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
+release 1.0, which the ID register reports (MAJOR 1, MINOR 0), with the
+fixes to calibration, recovery and boost listed in `doc/design_review.rst`
+(R31 to R40).
+
+The repository also holds Murter-DPC (`mrt_dpc_top`), a processor
+droop-response and power-capping controller, described in its own section
+below.
 
 ```
              APB4                   error ADC            Vin, temperature
@@ -74,7 +80,7 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, file list `rtl/mrt.f` |
+| `rtl/` | RTL, one folder per unit, file list `rtl/mrt.f`; the droop and power controller in `rtl/dpc/`, file list `rtl/mrt_dpc.f` |
 | `dv/sim/` | `mrt_sim`, the C++ bench with the plant and delay-line models |
 | `dv/model/` | transaction-level reference model |
 | `dv/tb/` | unit testbenches of the calibration engine and the on-time generator |
@@ -83,6 +89,7 @@ release 1.0, which the ID register reports (MAJOR 1, MINOR 0).
 | `dv/mutants/` | mutant table and scripts |
 | `dv/tests/` | top-level test list, known issues, test inputs |
 | `dv/gate/` | netlist reset testbench |
+| `dv/dpc/` | the droop and power controller's bench `mrt_dpc_sim` (`sim/`), reference model (`model/`), unit testbenches (`tb/`), checkers and tests |
 | `doc/` | specification, design review, test plan |
 | `syn/` | timing constraints, router settings and the layout report check |
 | `sw/` | register header |
@@ -97,14 +104,15 @@ You need Verilator 5, slang, Verible, Yosys with SymbiYosys, g++ and Python
 | Command | What it does |
 |---|---|
 | `make lint elab test formal coverage mutants` | the test command that CI runs (`.ci/run`) |
-| `make lint` | the RTL's formatting, then Verilator `-Wall` and slang on the four builds |
-| `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level tests |
+| `make lint` | the RTL's formatting, then Verilator `-Wall` and slang on the four builds of `mrt_top` and both builds of `mrt_dpc_top` |
+| `make elab` | synthesis lint of `mrt_top` and both builds of `mrt_dpc_top`: no latch, loop, undriven or multiply driven net |
+| `make test` | unit and top-level tests of both blocks |
 | `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger and its take-out states |
 | `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live` with every bound checker, in the team's simulator (see `tools/`) |
 | `make coverage` | tests with line and branch coverage, and the test plan's cover points; given with `test`, as CI does, it is the only run of the tests and `test` takes its verdict |
-| `make mutants` | the mutant table |
+| `make mutants` | the mutant table of both blocks |
 | `make synth` | synthesis of the full design at 400 MHz |
+| `make synth-dpc` | synthesis of `mrt_dpc_top` (four domains) at 400 MHz |
 | `make pnr` | place and route of the full design at the slow and fast corners, the layout report check, the pulse gate check on the routed netlist and the equivalence of the routed netlist |
 | `make pulse-gate` | checks that each phase's pulse gate is one cell in the synthesized netlist |
 | `make gate-test` | `top_coarse_600k` and `top_rand_init` on the synthesized netlist |
@@ -306,3 +314,132 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   part of CI.
 - The interleave and current-share limits in the bench are bench figures,
   because the requirements give none.
+
+## Droop and power controller
+
+Murter-DPC (`mrt_dpc_top`) is a processor droop-response and power-capping
+controller for up to four voltage domains, a block of its own beside the buck
+controller. It shares only the synchronizer wrappers with `mrt_top`, and it
+builds, lints and tests without it. Its ports and registers are specified in
+`doc/dpc_interface.rst`, its file list is `rtl/mrt_dpc.f`, and software sees
+it through `sw/mrt_dpc_regs.h` (generated from `sw/mrt_dpc_regs.csv` by
+`sw/gen_regs_header.py`). The ID register reads 0x44500101.
+
+```
+  die voltage, reference                          telemetry V, I
+          |                                              |
+   +------v-------+  judge   +-------------+      +------v-------+  averages  +-------------+
+   | mrt_dpc_sense|--------->|mrt_dpc_droop|      |mrt_dpc_power |----------->|mrt_dpc_limit|--> cap, update
+   | deficit,     |          | levels,     |      | V x I, energy|            | PI engine,  |
+   | slope, lost  |<---------| events      |      | trips, stale |            | caps, floor |
+   +------+-------+ current  +------+------+      +--+-------+---+            +------+------+
+          | health                  | level          | trips | stale                 | floor
+          |                  +------v-----------------v-------v----------------------v------+
+          +----------------->|                     mrt_dpc_throttle                         |--> throttle level,
+                             |      action map, hold and release, PROCHOT minimum time      |    boost, PROCHOT
+                             +--------------------------------------------------------------+
+   APB4 <-> mrt_dpc_regs (shadow groups, counters, energy copy, time base) <-> mrt_dpc_log (16 entries) --> irq
+```
+
+Features:
+
+- Fast path per domain, one sample per cycle: sample offset, reference from
+  the port or a register, load-line correction from the telemetry current (or
+  a programmed stale current while the telemetry is lost), deficit, three
+  levels with thresholds, filters and hysteresis, a slope trip over 1, 2, 4
+  or 8 samples, reference-step blanking, a sense-lost watchdog and stuck-code
+  detection. The throttle level changes at the port four cycles after the
+  sample.
+- Droop events with start time, peak level, deepest deficit and duration,
+  merged within a programmed time, and per-level trip and residency counters.
+- Throttle arbiter per domain: action map (level, boost, PROCHOT), package
+  power and domain current trips, software force, stale and blind levels,
+  hold and one-level-per-interval release, PROCHOT with a minimum time.
+- Power meter: telemetry offset and gain, V x I per domain, package sum, a
+  64-bit energy counter and running averages (package long and short
+  windows, domain currents) updated at a microsecond tick by a shared engine,
+  instant trips, a telemetry-lost watchdog with programmed stale power, and
+  reads that are never torn.
+- Limiter: one five-stage PI engine shared by two package loops and one
+  current loop per domain, anti-windup against each loop's applied value,
+  per-domain cap as the minimum of the loops, a software maximum and a
+  fail-safe cap, immediate decrease and rate-limited increase, floor
+  detection with a PROCHOT request.
+- APB4 registers with shadow groups applied at their safe points or by a
+  forced commit, and a 16-entry event log with a drop count and an
+  interrupt.
+- `NumDomains` from 1 to 4; the one-domain and four-domain builds are both
+  linted and tested.
+
+`mrt_dpc_sim` is built by `make -f dv/dpc/sim/sim.mk` into
+`build/dpc_sim/mrt_dpc_sim` and takes the commands that `dv/dpc/sim/README.rst`
+describes, for example:
+
+```
+build/dpc_sim/mrt_dpc_sim droop
+build/dpc_sim/mrt_dpc_sim cap --ratio 1.5
+build/dpc_sim/mrt_dpc_sim fault --inject sense_stuck_high:domain=2@20us
+build/dpc_sim/mrt_dpc_sim regs dv/dpc/tests/cases/dpc_levels.apb
+build/dpc_sim/mrt_dpc_sim random --seed 3 --domains 1
+```
+
+Every run compares every output of the RTL with the reference model of
+`dv/dpc/model` after every clock edge. `make test` runs the block's top-level
+list (`dv/dpc/tests/tests.txt`) and its unit benches (`dv/dpc/tb/`) with the
+buck controller's lists, `make lint` and `make elab` cover both of its
+builds, and `make synth-dpc` synthesizes it at 400 MHz.
+
+### Measured results
+
+Every figure below was measured on this machine by the make target named
+with it, against the requirements' and the plan's figures where they give
+one. The bench's plant, loop gains and load are those of
+`dv/dpc/sim/README.rst`.
+
+| Figure | Measured | Target | Measured by |
+|---|---|---|---|
+| Fast sample to throttle level at the port | 4 cycles, four and one domains | 4 cycles | `make test` (`dpc_droop`, `dpc_droop_d1`) |
+| Telemetry sample over an instant limit to throttle and PROCHOT | 5 cycles for a domain current, 7 cycles for package power | 10 cycles | `make test` (`dpc_cap_120`) |
+| Droop on a 20 A to 120 A step, response on and off | deepest droop 81.7 mV against 126.1 mV, first droop 61.4 mV against 70.4 mV, current overshoot none (-21.4 % of the step) against 19.4 % | | `make test` (`dpc_droop`) |
+| Package power at 120 % of its long-window limit | average -0.02 % of the limit in steady state, overshoot of the average +2.19 %, largest cap swing 1 code | within 2 %, at most 5 %, at most 2 codes | `make test` (`dpc_cap_120`) |
+| Package power at 150 % of its long-window limit | -0.03 %, +3.04 %, 0 codes | within 2 %, at most 5 %, at most 2 codes | `make test` (`dpc_cap_150`) |
+| One domain at 120 % | -0.03 %, +2.13 %, 1 code | within 2 %, at most 5 %, at most 2 codes | `make test` (`dpc_cap_d1`) |
+| One domain current-limited while the package loops bind the others | average +1.05 %, overshoot +3.44 %, no windup on release | | `make test` (`dpc_cur_limited`) |
+| Energy counter over a run | equal to the reference model at every read, within 0.04 % of the sum formed from the telemetry at the ports | exact | `make test` (`dpc_cap_*`, `dpc_energy_carry`) |
+| Torn energy reads | none in 2,113 low-then-high reads placed at every phase of the update, across 31 carries into the high word | none | `make test` (`dpc_energy_carry`) |
+| Synthesis at 2.5 ns, slow corner, four domains | 51,419 cells, 7,900 um2; worst slack before layout +54 ps on the core clock, +285 ps in the synthesis tool's layout estimate | no negative slack | `make synth-dpc` |
+| Line and branch coverage of its RTL | part of the figure of `make coverage` above, which covers both blocks | 90 % | `make coverage` |
+| Mutants of its seven units (30 rows, m031 to m060, deliberate test bugs) | MUTANT_RESULT | every one killed or proved equivalent, two waived at most | `make mutants` |
+
+### Known issues
+
+Each item is also in `dv/dpc/tests/known_issues.txt` where a test shows it.
+That list is empty at present: every test of the block passes.
+
+- The sign-off of this block is not done yet. It has no cover points, no
+  formal proofs, no layout (`make pnr` takes only `mrt_top`) and no netlist
+  simulation. Its synthesized netlist has not been proved equal to the RTL.
+- Mutant m032 is waived as equivalent by reasoning, not proved. The count
+  that it changes is written only while the sense is lost or stuck, is read
+  as 0 in that state, and is reloaded by the valid sample that ends it, so
+  the change never reaches an output. eqy's k-induction at the sense unit
+  found no proof, because the states that tell the two apart are unreachable
+  only over the sense timeout.
+- With the bench's thresholds of 20, 40 and 60 mV and a demand of 120 A,
+  each one-level release of the throttle is a 30 A step whose droop reaches
+  level 1 again, so the output keeps returning to level 1 while the load
+  stays high (`dpc_droop`, the D2 cases). This follows from the settings and
+  the plant, not from a fault, but the reset release settings do not let the
+  output settle at that load.
+- A loop whose own output rose by exactly RAISE_STEP in one control tick
+  is given one step of headroom like a loop above its cap, so its cap can
+  rise one further step at the next tick while its error stays positive.
+- The unit testbenches of the fast path, the power meter, the limiter and
+  the event log (`dv/dpc/tb/`) compare against models written by the units'
+  designers. The top-level reference model (`dv/dpc/model`) is the
+  independent one.
+- The droop detector's section describes a forced close with no open event,
+  which the registers never raise, because they raise a close only while an
+  event is open.
+- The event log takes about 11,000 cells of the block's 51,000, mostly its
+  16 entries and the steering that writes up to 29 requests of one cycle.
