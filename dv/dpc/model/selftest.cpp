@@ -385,6 +385,34 @@ void test_reset_and_registers() {
   bench.reset();
   check("write abandoned by reset", bench.read(kTick), 399);
   check("transfer after a reset in mid-traffic", bench.access(false, kId).data, 0x44500101);
+
+  // Setup cycle one cycle before cycle 0, while the synchronizer still holds the core: the first
+  // access cycle out of reset is cycle 0, so PREADY and PSLVERR are high in cycle 1 with read
+  // data 0, and a write has no effect
+  for (int write = 0; write < 2; ++write) {
+    bench.pins = Pins();
+    bench.model.async_reset();
+    bench.model.edge(bench.pins);
+    bench.pins.rst_n = true;
+    bench.model.edge(bench.pins);
+    bench.pins.psel = true;
+    bench.pins.pwrite = write;
+    bench.pins.paddr = write ? kCtrl : kId;
+    bench.pins.pwdata = 0xF01;
+    bench.pins.pstrb = 0xF;
+    bench.model.edge(bench.pins);
+    bench.pins.penable = true;
+    bench.model.edge(bench.pins);
+    const std::string kind = write ? "early write" : "early read";
+    check(kind + " completes in cycle 1", static_cast<int64_t>(bench.cycle()), 1);
+    check(kind + " PREADY", bench.outs().pready, 1);
+    check(kind + " refused", bench.outs().pslverr, 1);
+    check(kind + " returns 0", bench.outs().prdata, 0);
+    bench.model.edge(bench.pins);
+    bench.pins.psel = false;
+    bench.pins.penable = false;
+    if (write) check("early write has no effect", bench.read(kCtrl), 0x00000F00);
+  }
 }
 
 void test_time_base() {
