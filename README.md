@@ -158,10 +158,10 @@ with it. The targets are the requirements' figures.
 | Load step 20 A to 140 A with boost at 300 kHz, ON 10, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 14.5, 11.4, 11.4, 11.4 and 13.1 us after the step to the end of the 300 us run (limit 20 us); 42.2 to 42.5 mV undershoot, the same as at 50 mV, which the step does not reach; 52.7, 36.1, 36.1 and 36.0 mV overshoot, against 10.2 mV at 50 mV | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
 | Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
-| Line and branch coverage of the RTL | 96.5 % of lines, 96.5 % of branches over 185 tests (two of them known issues), no exclusion | 90 % | `make coverage` |
-| Test plan cover points | 112 of 112 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
-| Mutants killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
-| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone | 31 min 54 s on this machine's 8 cores, with every check passed | about 30 min | `.ci/run` |
+| Line and branch coverage of the RTL of both blocks | 96.1 % of lines, 96.0 % of branches over 281 tests and the two known issues, no exclusion | 90 % | `make coverage` |
+| Test plan cover points of the buck controller | 115 of 115 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
+| Mutants of the buck controller (m001 to m030, deliberate test bugs) killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
+| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks | 20 min 46 s on this machine's 8 cores, with every check passed, using 7,840 CPU seconds; on two cores that is about 65 to 70 min, estimated from the CPU time and not run for the whole command (the buck controller's coverage run and mutants, pinned with `taskset -c 0,1` on a loaded machine, took 30 and 25 min) | about 30 min on 8 cores, under 90 min on two | `.ci/run`, the runner's CPU figures |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,818 cells, 6,779 um2; worst slack before layout +184 ps on the core clock, +1,636 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +147 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.2 ps (WC) and +169.3 ps (BC), worst hold slack +50.5 ps (WC) and +23.9 ps (BC); 48,925 cells without fill, 7,263 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
@@ -212,10 +212,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   current share not yet settled one phase reaches 44.6 A against the 40 A
   limit. No test covers it, and the boost tests with shedding step 137 us
   after power good, by which time two phases are shed.
-- The coverage, cover-point and CI-time figures above were measured before
-  boost arming, the seven boost tests from `top_boost_settle_on10` to
-  `top_boost_ramp_5us` and the cover points `boost_rearmed` and
-  `boost_held_unarmed` were added, and have not been measured again.
 - The rule that boost cannot sustain a limit cycle is tested for the 20 A to
   140 A step at 300 kHz with ON from 10 mV to 50 mV, OFF at half of ON and
   SETTLE at 0, and for the ramps at 600 kHz. Single runs of the boost command
@@ -331,8 +327,8 @@ it through `sw/mrt_dpc_regs.h` (generated from `sw/mrt_dpc_regs.csv` by
    +------v-------+  judge   +-------------+      +------v-------+  averages  +-------------+
    | mrt_dpc_sense|--------->|mrt_dpc_droop|      |mrt_dpc_power |----------->|mrt_dpc_limit|--> cap, update
    | deficit,     |          | levels,     |      | V x I, energy|            | PI engine,  |
-   | slope, lost  |<---------| events      |      | trips, stale |            | caps, floor |
-   +------+-------+ current  +------+------+      +--+-------+---+            +------+------+
+   | slope, lost  |          | events      |      | trips, stale |            | caps, floor |
+   +------+-------+          +------+------+      +--+-------+---+            +------+------+
           | health                  | level          | trips | stale                 | floor
           |                  +------v-----------------v-------v----------------------v------+
           +----------------->|                     mrt_dpc_throttle                         |--> throttle level,
@@ -340,6 +336,9 @@ it through `sw/mrt_dpc_regs.h` (generated from `sw/mrt_dpc_regs.csv` by
                              +--------------------------------------------------------------+
    APB4 <-> mrt_dpc_regs (shadow groups, counters, energy copy, time base) <-> mrt_dpc_log (16 entries) --> irq
 ```
+
+The meter's corrected current also feeds the load-line term of the sense
+unit, and every unit sends its events to the log.
 
 Features:
 
@@ -408,8 +407,7 @@ one. The bench's plant, loop gains and load are those of
 | Energy counter over a run | equal to the reference model at every read, within 0.04 % of the sum formed from the telemetry at the ports | exact | `make test` (`dpc_cap_*`, `dpc_energy_carry`) |
 | Torn energy reads | none in 2,113 low-then-high reads placed at every phase of the update, across 31 carries into the high word | none | `make test` (`dpc_energy_carry`) |
 | Synthesis at 2.5 ns, slow corner, four domains | 51,419 cells, 7,900 um2; worst slack before layout +54 ps on the core clock, +285 ps in the synthesis tool's layout estimate | no negative slack | `make synth-dpc` |
-| Line and branch coverage of its RTL | part of the figure of `make coverage` above, which covers both blocks | 90 % | `make coverage` |
-| Mutants of its seven units (30 rows, m031 to m060, deliberate test bugs) | MUTANT_RESULT | every one killed or proved equivalent, two waived at most | `make mutants` |
+| Mutants of its seven units (30 rows, m031 to m060, deliberate test bugs) | 27 killed (m036, m037, m053 and m057 by checks that the state is clear in reset), m041 proved equivalent by eqy, unbounded, at the throttle arbiter's ports, m032 and m059 waived as equivalent by reasoning (see Known issues) | every one killed or proved equivalent, two waived at most | `make mutants` |
 
 ### Known issues
 
@@ -425,6 +423,10 @@ That list is empty at present: every test of the block passes.
   the change never reaches an output. eqy's k-induction at the sense unit
   found no proof, because the states that tell the two apart are unreachable
   only over the sense timeout.
+- Mutant m059 is waived as equivalent by reasoning, not proved. It widens a
+  zero extension inside a sum that is assigned to a result of the original
+  width, so the extra zeros are cut off again. eqy's k-induction at the
+  limiter did not finish within ten minutes.
 - With the bench's thresholds of 20, 40 and 60 mV and a demand of 120 A,
   each one-level release of the throttle is a 30 A step whose droop reaches
   level 1 again, so the output keeps returning to level 1 while the load
@@ -443,3 +445,7 @@ That list is empty at present: every test of the block passes.
   event is open.
 - The event log takes about 11,000 cells of the block's 51,000, mostly its
   16 entries and the steering that writes up to 29 requests of one cycle.
+- `mrt_dpc_sim` holds its own copies of the buck bench's APB master, report
+  and random source (`dv/dpc/sim/apb_master.*`, `report.*`, `random.h`),
+  which differ only in their namespace, and its register slave front end
+  repeats the buck controller's. They are not yet shared.
