@@ -437,9 +437,10 @@ That list is empty at present: every test of the block passes.
   is given one step of headroom like a loop above its cap, so its cap can
   rise one further step at the next tick while its error stays positive.
 - The unit testbenches of the fast path, the power meter, the limiter and
-  the event log (`dv/dpc/tb/`) compare against models written by the units'
-  designers. The top-level reference model (`dv/dpc/model`) is the
-  independent one.
+  the event log (`dv/dpc/tb/`) compare against models that were written
+  with the RTL of each unit, so they are not independent of it. The
+  top-level reference model (`dv/dpc/model`), written from the specification
+  alone, is.
 - The droop detector's section describes a forced close with no open event,
   which the registers never raise, because they raise a close only while an
   event is open.
