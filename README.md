@@ -161,7 +161,7 @@ with it. The targets are the requirements' figures.
 | Line and branch coverage of the RTL of both blocks | 96.1 % of lines, 96.0 % of branches over 281 tests and the two known issues, no exclusion | 90 % | `make coverage` |
 | Test plan cover points of the buck controller | 115 of 115 hit over every test, none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants of the buck controller (m001 to m030, deliberate test bugs) killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
-| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks | 20 min 46 s on this machine's 8 cores, with every check passed, using 7,840 CPU seconds; on two cores that is about 65 to 70 min, estimated from the CPU time and not run for the whole command (the buck controller's coverage run and mutants, pinned with `taskset -c 0,1` on a loaded machine, took 30 and 25 min) | about 30 min on 8 cores, under 90 min on two | `.ci/run`, the runner's CPU figures |
+| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks | 20 min 46 s and 27 min 7 s in two runs on this machine's 8 cores, with every check passed, using 7,840 and 10,107 CPU seconds; on two cores that is about 65 to 85 min, estimated from the CPU time and not run for the whole command (the buck controller's coverage run and mutants, pinned with `taskset -c 0,1` on a loaded machine, took 30 and 25 min) | about 30 min on 8 cores, under 90 min on two | `.ci/run`, the runner's CPU figures |
 | Synthesis of the full design at 2.5 ns, slow corner | 41,818 cells, 6,779 um2; worst slack before layout +184 ps on the core clock, +1,636 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +147 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +135.2 ps (WC) and +169.3 ps (BC), worst hold slack +50.5 ps (WC) and +23.9 ps (BC); 48,925 cells without fill, 7,263 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
