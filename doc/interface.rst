@@ -238,7 +238,7 @@ pending, and ``IRQ_STATUS.COMMIT_DONE`` sets when the last one applies.
        phase and no set in flight
    * - Limits
      - OV_CFG, UV_CFG, OC_PHASE_CFG, OC_TOTAL_CFG, OT_CFG, HICCUP_CFG,
-       SHED_CFG, SHED_DWELL
+       SHED_CFG, SHED_DWELL, ILIM_CFG
      - every cycle
 
 The other writable registers act directly.
@@ -275,7 +275,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - STATUS
      - RO
      - RAIL_STATE (2:0), PGOOD (3), COMMIT_PENDING (4), BOOST (5), ALERT (6),
-       CAL_DONE (7), HICCUP_COUNT (11:8)
+       CAL_DONE (7), HICCUP_COUNT (11:8), BOOST_ARMED (12)
      - 0
      -
    * - 0x00C
@@ -459,6 +459,12 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - GAIN (7:0), CLAMP (12:8), FILTER (19:16)
      - 16, 8, 6
      - current sense
+   * - 0x0C4
+     - ILIM_CFG
+     - RW
+     - LIMIT (11:0), EN (31)
+     - 250, 1
+     - limits, 0.1 A
    * - 0x100
      - CAL_CTRL
      - RW
@@ -610,7 +616,8 @@ The rail state machine runs in the fault manager.
    * - FAULT_OFF
      - disabled
      - 0
-     - SOFTSTART once the shutdown condition has cleared
+     - SOFTSTART once the shutdown condition has cleared and the rail has
+       been in FAULT_OFF for HICCUP_CFG.WAIT_US ticks
    * - HICCUP_WAIT
      - disabled
      - 0
@@ -642,11 +649,13 @@ together and stay released until the rail leaves SOFTSTART. The output is
 therefore picked up where it stands instead of being discharged or tripping
 overvoltage.
 
-The hiccup counter (``STATUS.HICCUP_COUNT``) counts hiccup responses. It is
-cleared when the rail has stayed in REGULATE for WAIT_US, by FAULT_CLEAR and
-in OFF. A hiccup response that finds the counter at HICCUP_CFG.MAX latches the
-rail instead. Its cause is then logged with action latch, followed by a
-second entry with cause 14 (hiccup limit).
+The restart counter (``STATUS.HICCUP_COUNT``) counts hiccup and shutdown
+responses. It is cleared when the rail has stayed in REGULATE for WAIT_US, by
+FAULT_CLEAR and in OFF. A hiccup or shutdown response that finds the counter
+at HICCUP_CFG.MAX latches the rail instead. Its cause is then logged with
+action latch, followed by a second entry with cause 14 (hiccup limit), source
+rail, index 0, action latch and repeat count 1. A persistent fault therefore
+restarts the rail at most MAX times, whichever response it has.
 
 Protection is answered only in SOFTSTART and REGULATE. A condition present in
 another state is answered when the rail next enters SOFTSTART.
@@ -769,8 +778,8 @@ t when its live PHASE_EN bit is set and shedding has not marked it (see Add
 and shed). A phase is *pickable* in cycle n when:
 
 * its take-out state is IN and it is wanted in cycle n;
-* the rail was running and the phase was not over its current limit in cycle
-  n-1;
+* the rail was running and the phase was neither over its overcurrent limit
+  nor over its valley limit in cycle n-1;
 * it has no pulse in progress and was not picked in cycle n-1;
 * a pulse started at edge n+2 would start no earlier than
   max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
@@ -785,8 +794,8 @@ that arrives while the pending flag is set is merged with it. Boost changes
 the pick as given in Boost starts.
 
 In normal operation the next phase is always pickable, so the rotation is
-strict. A phase that is over its current limit is skipped and the request
-passes to the next pickable phase, so no trigger is lost.
+strict. A phase that is over its overcurrent or valley limit is skipped and
+the request passes to the next pickable phase, so no trigger is lost.
 
 ``ps_en_o[p]`` is registered at edge t+1 high when the rail is running in
 cycle t and the phase's take-out state from edge t+1 is IN or DRAIN. While the rail is not
@@ -980,7 +989,11 @@ decision. A decision is taken only in a cycle in which every phase has
 settled, that is, it is in IN and wanted, or it is in RECAL or OUT, not wanted
 and not returning, so one add or shed runs at a time. Boost, a cleared
 SHED_DWELL.EN or the rail not running clears every mark at the next edge, so
-every shed phase whose PHASE_EN bit is set returns.
+every shed phase whose PHASE_EN bit is set returns. An error sample
+registered at edge E0 with e > BOOST_CFG.ON while the rail is in REGULATE
+does the same at edge E0+2, whether or not boost is enabled or armed, and
+restarts the dwell, so a load step brings every shed phase back even when
+boost cannot set.
 
 Without ``ENABLE_SHEDDING`` no phase is ever marked, and a phase is wanted
 exactly when its PHASE_EN bit is set. PHASE_EN takes phases out and back
@@ -1510,6 +1523,14 @@ correction. For a set accepted in cycle v, the overcurrent flags of phase p
 register at edge v+4+p, the total overcurrent at v+12, the total at v+13 and
 the balance correction of phase p at v+21+p.
 
+A phase is over its valley limit while ILIM_CFG.EN is 1 and its corrected
+sample exceeds ILIM_CFG.LIMIT. The flag registers at the same edge as the
+phase's overcurrent flag and holds only the phase's next start (see Phase
+sequencer), so the request passes to a phase whose current has fallen. It
+raises no cause and takes no response. With LIMIT below OC_PHASE_CFG.LIMIT by
+more than a phase's ripple, a load step is served by more phases instead of
+driving one into the overcurrent response.
+
 A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
 which makes it not pickable from the next cycle. After max(COUNT, 1)
 consecutive sets over the limit the configured response is taken. Every phase
@@ -1618,7 +1639,12 @@ Protection
 
 Latch goes to LATCHED. Shutdown goes to FAULT_OFF, which is left when the
 condition has cleared (for over-temperature, when the sample falls below
-LIMIT minus HYSTERESIS). Hiccup goes to HICCUP_WAIT. Log only writes the
+LIMIT minus HYSTERESIS) and the rail has been in FAULT_OFF for at least
+HICCUP_CFG.WAIT_US ticks, so that a condition which clears as soon as the
+stages are off (undervoltage, which is masked without power good, or
+overcurrent) cannot restart the rail at once. Hiccup goes to HICCUP_WAIT.
+Shutdown and hiccup both count against HICCUP_CFG.MAX (see Reference and
+rail sequencing). Log only writes the
 entry and changes nothing. A protection cause is logged once per response,
 with source rail and the action taken.
 

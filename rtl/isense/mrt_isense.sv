@@ -180,6 +180,7 @@ module mrt_isense
     isense_out_o.total_filtered  = filt_total;
     isense_out_o.total_valid     = filt_total_valid;
     isense_out_o.oc_phase_now    = filt_oc_phase_now;
+    isense_out_o.ilim_phase_now  = '0;
     isense_out_o.oc_phase        = filt_oc_phase;
     isense_out_o.oc_total        = filt_oc_total;
     isense_out_o.ot              = temp_ot;

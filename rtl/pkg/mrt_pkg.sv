@@ -202,6 +202,8 @@ package mrt_pkg;
     logic [UsW-1:0]         shed_dwell_us;
     logic [PhaseIdxW:0]     min_phases;
     logic                   shed_en;
+    logic [CurW-1:0]        ilim_limit;
+    logic                   ilim_en;
   } limit_cfg_t;
 
   // Reference settings (boot voltage and rates apply at once, VID is a command)
@@ -255,9 +257,12 @@ package mrt_pkg;
   } ref_out_t;
 
   // Voltage loop to phase sequencer
+  // shed_cancel marks a sample above BOOST_CFG.ON, armed or not
   typedef struct packed {
     logic trigger;
     logic boost;
+    logic boost_armed;
+    logic shed_cancel;
   } vloop_seq_t;
 
   // Voltage loop to fault manager
@@ -381,6 +386,7 @@ package mrt_pkg;
     logic [TotW-1:0]      total_filtered;
     logic                 total_valid;
     logic [NumPhases-1:0] oc_phase_now;
+    logic [NumPhases-1:0] ilim_phase_now;
     logic [NumPhases-1:0] oc_phase;
     logic                 oc_total;
     logic                 ot;

@@ -920,6 +920,8 @@ package mrt_regs_layout_pkg;
     cfg.shed_dwell_us = regs.shed_dwell.dwell_us;
     cfg.min_phases = regs.shed_dwell.min_phases;
     cfg.shed_en = regs.shed_dwell.en;
+    cfg.ilim_limit = '0;
+    cfg.ilim_en = 1'b0;
     return cfg;
   endfunction
 

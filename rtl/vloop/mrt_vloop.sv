@@ -243,6 +243,8 @@ module mrt_vloop
   // Drive the outputs
   assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;
   assign vloop_seq_o.boost          = vloop_seq_boost_q1;
+  assign vloop_seq_o.boost_armed    = boost_armed_q1;
+  assign vloop_seq_o.shed_cancel    = 1'b0;
   assign vloop_fault_o.sample_valid = adc_err_valid_q0;
   assign vloop_fault_o.sample       = adc_err_sample_q0;
   assign vloop_fault_o.ov           = (ov_count_q1 >= ov_count_need);
