@@ -50,6 +50,8 @@ module mrt_vloop
   logic        [    SettleW-1:0] settle_count_q1;
   logic                          boost_armed_d;
   logic                          boost_armed_q1;
+  logic                          step_seen;
+  logic                          vloop_seq_shed_cancel_q1;
   logic signed [   CompareW-1:0] err_wide;
   logic signed [   CompareW-1:0] ov_level;
   logic signed [   CompareW-1:0] uv_level;
@@ -164,6 +166,22 @@ module mrt_vloop
     end
   end
 
+  // Flag a sample above the boost threshold for the shedding logic
+  // Shed phases come back on such a sample even while boost is disabled or
+  // disarmed, because a step that finds the rail shed must not wait for boost.
+  assign step_seen = adc_err_valid_q0 && (fault_ctrl_i.rail_state == RAIL_REGULATE) &&
+                     (err_wide > $signed(
+      {2'b00, loop_cfg_i.boost_on}
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vloop_seq_shed_cancel_q1 <= 1'b0;
+    end else begin
+      vloop_seq_shed_cancel_q1 <= step_seen;
+    end
+  end
+
   // Count samples beyond the voltage limits
   assign ov_level = -$signed({2'b00, limit_cfg_i.ov_threshold});
   assign uv_level = $signed({2'b00, limit_cfg_i.uv_threshold});
@@ -244,7 +262,7 @@ module mrt_vloop
   assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;
   assign vloop_seq_o.boost          = vloop_seq_boost_q1;
   assign vloop_seq_o.boost_armed    = boost_armed_q1;
-  assign vloop_seq_o.shed_cancel    = 1'b0;
+  assign vloop_seq_o.shed_cancel    = vloop_seq_shed_cancel_q1;
   assign vloop_fault_o.sample_valid = adc_err_valid_q0;
   assign vloop_fault_o.sample       = adc_err_sample_q0;
   assign vloop_fault_o.ov           = (ov_count_q1 >= ov_count_need);
