@@ -56,7 +56,7 @@ COVERAGE_DIR := $(MRT_BUILD_ROOT)/coverage
 FORMAL_DIR := $(MRT_BUILD_ROOT)/formal
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 COVERAGE_MIN := 90
-COVER_WAIVERS := dv/tests/cover_waivers.txt
+COVER_WAIVERS := dv/tests/cover_waivers.txt dv/dpc/tests/cover_waivers.txt
 MUTANT_SHARES ?= 3
 MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 2) / 3 )))
 
@@ -169,7 +169,7 @@ coverage:
 	        if (bad) exit 1; print "coverage: line and branch coverage reached " min "%" }' \
 	  $(COVERAGE_DIR)/summary.txt || status=1; \
 	echo "coverage: checking the cover points"; \
-	python3 dv/cover_report.py --waivers $(COVER_WAIVERS) --report $(COVERAGE_DIR)/cover_points.txt \
+	python3 dv/cover_report.py $(addprefix --waivers ,$(COVER_WAIVERS)) --report $(COVERAGE_DIR)/cover_points.txt \
 	  $(COVERAGE_DIR)/merged.dat || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
 	echo "coverage: passed"

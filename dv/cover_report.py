@@ -2,10 +2,11 @@
 """Murter-COT cover point report.
 
 Reads the merged coverage data that verilator_coverage writes, sums the hits of
-every cover property declared in the cover modules (dv/checkers/*_cover.sv)
-and fails on a point that has no hit and no waiver. A point is named by its
-label, which must be unique across the cover modules. A waiver line holds the
-point name and then its reason.
+every cover property declared in the cover modules of both blocks
+(dv/checkers/*_cover.sv and dv/dpc/checkers/*_cover.sv) and fails on a point
+that has no hit and no waiver. A point is named by its label, which must be
+unique across the cover modules. A waiver line holds the point name and then
+its reason, and a point may be waived in one waiver file only.
 """
 
 import argparse
@@ -60,15 +61,30 @@ def read_hits(data_path, files):
     return hits
 
 
-def read_waivers(path, points):
+def shown(path):
+    """Name a file by its path in the repository where it lies there."""
+    try:
+        return str(path.resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def read_waivers(paths, points):
+    """Return {label: file} of the waived points, and the problems found."""
     waivers = {}
     problems = []
+    for path in paths:
+        read_waiver_file(path, points, waivers, problems)
+    return waivers, problems
+
+
+def read_waiver_file(path, points, waivers, problems):
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         text = raw.strip()
         if not text or text.startswith("#"):
             continue
         words = text.split(None, 1)
-        where = f"{path.name}:{number}"
+        where = f"{shown(path)}:{number}"
         if words[0] not in points:
             problems.append(f"{where}: {words[0]} is not a cover point")
         elif len(words) < 2 or not words[1].strip():
@@ -76,21 +92,22 @@ def read_waivers(path, points):
         elif words[0] in waivers:
             problems.append(f"{where}: {words[0]} is waived twice")
         else:
-            waivers[words[0]] = words[1].strip()
-    return waivers, problems
+            waivers[words[0]] = shown(path)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("data", type=Path, help="merged coverage data")
-    parser.add_argument("--waivers", type=Path, required=True)
+    parser.add_argument("--waivers", type=Path, action="append", required=True,
+                        help="waiver file, given once for each block")
     parser.add_argument("--sources", type=Path, nargs="*",
-                        default=sorted((ROOT / "dv" / "checkers").glob("*_cover.sv")))
+                        default=sorted((ROOT / "dv" / "checkers").glob("*_cover.sv")) +
+                        sorted((ROOT / "dv" / "dpc" / "checkers").glob("*_cover.sv")))
     parser.add_argument("--report", type=Path, help="write the table here as well")
     args = parser.parse_args()
 
     # Read the points, the data and the waivers
-    for path in [args.data, args.waivers, *args.sources]:
+    for path in [args.data, *args.waivers, *args.sources]:
         if not path.exists():
             print(f"cover: FAILED, {path} is missing")
             return 1
@@ -135,7 +152,7 @@ def main():
     hit = sum(1 for label in points if hits.get(label, 0) > 0)
     print(f"cover: {hit} of {len(points)} points hit, {len(waivers)} waived")
     for label in stale:
-        print(f"cover: {label} is hit, take its waiver off {args.waivers.name}")
+        print(f"cover: {label} is hit, take its waiver off {waivers[label]}")
     for problem in problems:
         print(f"cover: {problem}")
     for label in absent:
