@@ -430,3 +430,178 @@ points, and none is waived.
    * - Full and dropping cause log
      - ``log_full``, ``log_drop``
      - ``top_coarse_600k``
+
+Droop and power controller cover points
+---------------------------------------
+
+The droop and power controller (``mrt_dpc_top``) has cover modules of its own
+in ``dv/dpc/checkers`` (``mrt_dpc_*_cover.sv``), bound by the files that
+``dv/dpc/checkers/checkers.f`` includes, so ``mrt_dpc_sim`` carries them
+whenever it is built with its checkers. Most points watch a unit's internal
+state (a filter, the merge timer, the update engine, the integrator
+write-back), which the ports cannot show. A point counts the cycles in which
+it holds, summed over every instance of its module, which means every domain
+of both the four-domain and the one-domain build. The unit testbenches in
+``dv/dpc/tb`` do not bind the cover modules, so only the top-level tests
+count.
+
+``make coverage`` checks these points together with the buck controller's,
+under the rules given above, and reads the block's waivers from
+``dv/dpc/tests/cover_waivers.txt``. A label must be unique across both
+blocks, which is why the event log's points begin with ``event_log_``. No
+point is waived.
+
+The last column names tests that hit each point, read from each test's own
+coverage data in a run of the block's two lists (``dv/dpc/tests/tests.txt``
+and ``dv/dpc/tb/*/tests.txt``) with ``MRT_COVERAGE=1``, as ``make coverage``
+runs them. The random tests (``dpc_random_*``, ``dpc_rand_init_*``) hit most
+points as well and are not named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Behaviour
+     - Cover points
+     - Test
+   * - Trip of each detector level, and a jump from 0 to 3
+     - ``droop_trip_level_1`` to ``droop_trip_level_3``,
+       ``droop_jump_0_to_3``
+     - ``dpc_levels``, ``dpc_levels_d1``, ``dpc_counters``
+   * - Release from a level to a lower one above 0
+     - ``droop_release_to_lower``
+     - ``dpc_droop``, ``dpc_droop_d1``
+   * - Slope trip that raises level 1, and a slope trip over each span
+     - ``droop_slope_trip``, ``sense_slope_span_1``, ``sense_slope_span_2``,
+       ``sense_slope_span_4``, ``sense_slope_span_8``
+     - ``dpc_slope_span1`` to ``dpc_slope_span8``
+   * - Reference step, the blank it starts, and a sample over level 1
+       ignored while blanked
+     - ``sense_ref_step``, ``droop_blank_start``, ``droop_blanked_over``
+     - ``dpc_blanking``
+   * - Event opened, a trip inside the merge time and in its last cycle, the
+       close at the end of the merge time, a trip in the first cycle after
+       it, and a close with a merge time of 0
+     - ``droop_event_open``, ``droop_merge_inside``,
+       ``droop_merge_last_cycle``, ``droop_merge_expired``,
+       ``droop_open_after_merge``, ``droop_close_no_merge``
+     - ``dpc_merge_inside`` (``droop_merge_last_cycle``),
+       ``dpc_merge_outside`` (``droop_open_after_merge``),
+       ``dpc_counters`` (``droop_close_no_merge``)
+   * - Forced close with the level above 0 and in the merge time
+     - ``droop_forced_close_tripped``, ``droop_forced_close_merging``
+     - ``dpc_close_sweep``
+   * - Sense lost, lost by a sample that arrives as the timeout expires, and
+       released
+     - ``sense_lost``, ``sense_lost_at_expiry``, ``sense_lost_released``
+     - ``dpc_sense_lost``, ``dpc_sweep_timeouts`` (``sense_lost_at_expiry``)
+   * - Sense stuck at 4095 and at 0, and released
+     - ``sense_stuck_high``, ``sense_stuck_low``, ``sense_stuck_released``
+     - ``dpc_stuck_high``, ``dpc_stuck_low``
+   * - Blind paths: the detector held at 0 while tripped, the blind level,
+       and a mark dropped by the domain mask
+     - ``droop_held_lost``, ``droop_held_stuck``, ``thr_blind_lost``,
+       ``thr_blind_stuck``, ``sense_mark_dropped``
+     - ``dpc_lost_while_tripped``, ``dpc_stuck_low``, ``dpc_sense_lost``,
+       ``dpc_stuck_high``
+   * - Stale paths: telemetry lost and returned, the stale level, the stale
+       current in the load line, the stale power in the package sum, the
+       current average held, the package and current loops held, the
+       fail-safe cap, and the stale flag dropped by the domain mask
+     - ``meter_telem_lost``, ``meter_telem_returned``, ``thr_stale_level``,
+       ``sense_stale_load_line``, ``power_stale_term``,
+       ``power_avg_held_stale``, ``lim_loop_held_pkg``,
+       ``lim_loop_held_cur``, ``lim_cap_at_failsafe``,
+       ``meter_stale_cleared``
+     - ``dpc_telem_lost``, ``dpc_d2_current``, ``dpc_d2_high``,
+       ``dpc_d2_low`` (``power_stale_term``), ``dpc_lost_while_tripped``
+       (``meter_stale_cleared``)
+   * - Action map of each detector level, with boost and PROCHOT
+     - ``thr_action_level_1`` to ``thr_action_level_3``,
+       ``thr_action_boost``, ``thr_action_prochot``
+     - ``dpc_action_map``, ``dpc_levels``
+   * - Package power trip and domain current trip, each with its level and
+       its PROCHOT
+     - ``power_pkg_trip``, ``meter_cur_trip``, ``thr_pkg_trip_level``,
+       ``thr_pkg_trip_prochot``, ``thr_cur_trip_level``,
+       ``thr_cur_trip_prochot``
+     - ``dpc_trip_boundary``, ``dpc_cur_trip``, ``dpc_cap_120``
+   * - Software force as the highest request
+     - ``thr_force``
+     - ``dpc_force``
+   * - Rise by two levels at once, hold, one-level release step, a step with
+       RELEASE_TIME at 0, and a due step stopped by a request that reaches
+       the falling output
+     - ``thr_rise_two_levels``, ``thr_hold``, ``thr_release_step``,
+       ``thr_release_step_zero_time``, ``thr_release_step_stopped``
+     - ``dpc_hold_release``, ``dpc_sweep_commit`` and
+       ``dpc_sweep_timeouts`` (``thr_release_step_stopped``)
+   * - PROCHOT asserted, renewed while asserted, held by its minimum time,
+       released, and released by clearing CTRL.ENABLE
+     - ``prochot_assert``, ``prochot_renewed``, ``prochot_min_time_hold``,
+       ``prochot_release``, ``prochot_release_disable``
+     - ``dpc_hold_release``, ``dpc_merge_inside`` (``prochot_renewed``),
+       ``dpc_sweep_enable`` (``prochot_release_disable``)
+   * - Control tick, and a control tick skipped inside a pass
+     - ``lim_control_tick``, ``lim_tick_skipped``
+     - ``dpc_rate_limit``, ``dpc_tick_overlap``
+   * - Cap lowered, lowered by more than RAISE_STEP, raised by exactly
+       RAISE_STEP, raised by less, and set to SW_MAX
+     - ``lim_cap_fall``, ``lim_cap_fall_past_step``,
+       ``lim_cap_raise_limited``, ``lim_cap_raise_short``,
+       ``lim_cap_at_sw_max``
+     - ``dpc_rate_limit``, ``dpc_cap_120``, ``dpc_cur_limited``
+   * - Cap at CAP_FLOOR, the floor request and its PROCHOT, and the release
+       of the request
+     - ``lim_cap_at_floor``, ``lim_floor_request``, ``thr_floor_prochot``,
+       ``lim_floor_release``
+     - ``dpc_floor_prochot``, ``dpc_sweep_stale`` (``lim_floor_release``)
+   * - Integrator write-back of a loop below its applied value, of a loop
+       that integrates under the rate limit, and of a loop given one raise
+       step of headroom
+     - ``lim_loop_below_cap``, ``lim_loop_integrates``,
+       ``lim_loop_headroom``
+     - ``dpc_rate_limit``, ``dpc_cap_120``
+   * - Detector and throttle groups applied at their safe points, held back,
+       and forced, with the close of an open event
+     - ``commit_det_safe``, ``commit_det_waited``, ``commit_det_forced``,
+       ``commit_det_forced_close``, ``commit_thr_safe``,
+       ``commit_thr_waited``, ``commit_thr_forced``
+     - ``dpc_commit``, ``dpc_close_sweep``
+   * - Both limiter groups applied at a control tick and while disabled, and
+       held back until the tick
+     - ``commit_lim_dom_tick``, ``commit_lim_dom_disabled``,
+       ``commit_lim_dom_waited``, ``commit_lim_pkg_tick``,
+       ``commit_lim_pkg_disabled``, ``commit_lim_pkg_waited``
+     - ``dpc_commit``, ``dpc_rate_limit``
+   * - A COMMIT write that ends at the edge of an apply of the same group,
+       which stays pending
+     - ``commit_kept_pending``
+     - ``dpc_tick_overlap``
+   * - Event log full, a drop, a drop with writes in the same cycle, a pop of
+       a full log in a cycle with requests, several writes in one cycle, and
+       a pop of an empty log
+     - ``event_log_full``, ``event_log_drop``,
+       ``event_log_drop_some_written``, ``event_log_pop_frees_room``,
+       ``event_log_multi_write``, ``event_log_pop_empty``
+     - ``dpc_log_full``, ``dpc_log_order``, ``dpc_log_pop_full``,
+       ``dpc_register_map`` (``event_log_pop_empty``)
+   * - Energy carry into the high word
+     - ``power_energy_carry_high``
+     - ``dpc_energy_carry``, ``dpc_energy_carry_d1``
+   * - A microsecond tick ignored during an update, an update abandoned by
+       clearing CTRL.ENABLE, and a domain masked during an update
+     - ``power_tick_ignored``, ``power_update_abandoned``,
+       ``power_update_domain_cleared``
+     - ``dpc_tick_overlap``, ``dpc_sweep_enable``, ``dpc_domain_mask``
+
+Note that ``lim_cap_raise_limited`` is a new cap equal to the old one plus
+RAISE_STEP. It cannot tell a rise that the rate limit bound from one where
+the lowest loop output happens to equal that value.
+
+The lines and branches of the block's RTL that no test reaches are the
+saturation of long counters (an event duration of 2^24 - 1 cycles, the sense
+and telemetry silence counters at 65535, the rail run at 255 and the drop
+count at 65535), the low clips in the limiter's and the meter's arithmetic,
+and parts of the one-domain build that only the four-domain build reaches,
+such as floor detection and a held current loop. None of them is excluded.
