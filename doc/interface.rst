@@ -654,8 +654,16 @@ responses. It is cleared when the rail has stayed in REGULATE for WAIT_US, by
 FAULT_CLEAR and in OFF. A hiccup or shutdown response that finds the counter
 at HICCUP_CFG.MAX latches the rail instead. Its cause is then logged with
 action latch, followed by a second entry with cause 14 (hiccup limit), source
-rail, index 0, action latch and repeat count 1. A persistent fault therefore
-restarts the rail at most MAX times, whichever response it has.
+rail, index 0, action latch (4) and repeat count 1. A persistent fault
+therefore restarts the rail at most MAX times, whichever response it has.
+
+FAULT_OFF and HICCUP_WAIT count microsecond ticks from the edge that enters
+them, and a tick in cycle t counts from edge t+1. The rail goes to SOFTSTART
+at the edge after the first cycle in which WAIT_US ticks have been counted
+and, in FAULT_OFF, every shutdown condition that entered it has been seen
+clear in some cycle since the entry. A condition that rises again after it
+was seen clear does not hold the rail in FAULT_OFF, and it is answered when
+the rail enters SOFTSTART.
 
 Protection is answered only in SOFTSTART and REGULATE. A condition present in
 another state is answered when the rail next enters SOFTSTART.
@@ -1640,13 +1648,70 @@ Protection
 Latch goes to LATCHED. Shutdown goes to FAULT_OFF, which is left when the
 condition has cleared (for over-temperature, when the sample falls below
 LIMIT minus HYSTERESIS) and the rail has been in FAULT_OFF for at least
-HICCUP_CFG.WAIT_US ticks, so that a condition which clears as soon as the
-stages are off (undervoltage, which is masked without power good, or
-overcurrent) cannot restart the rail at once. Hiccup goes to HICCUP_WAIT.
-Shutdown and hiccup both count against HICCUP_CFG.MAX (see Reference and
-rail sequencing). Log only writes the
-entry and changes nothing. A protection cause is logged once per response,
-with source rail and the action taken.
+HICCUP_CFG.WAIT_US ticks. The minimum off time is needed because
+undervoltage and overcurrent clear as soon as the stages are off (the
+reference is 0 in FAULT_OFF and the phase currents fall), and would otherwise
+restart the rail at once. Hiccup goes to HICCUP_WAIT. Shutdown and hiccup
+both count against HICCUP_CFG.MAX (see Reference and rail sequencing). Log
+only writes the entry and changes nothing.
+
+A protection cause is logged once per response, with source rail, the action
+taken and repeat count 1. Its index is 0, except for per-phase overcurrent,
+whose index is the lowest phase with its overcurrent flag high in the cycle
+the condition rises. The hiccup-limit entry has index 0 and action latch
+(4).
+
+A condition counts in a cycle when its flag is high and the rail is in
+SOFTSTART or REGULATE, with two exceptions: undervoltage counts only in
+REGULATE, and overvoltage not while the soft-start hold masks it. The
+condition rises in cycle F when it counts in cycle F and did not in cycle
+F-1. The response is timed from F in the same way for latch, shutdown,
+hiccup and the latch at the restart bound:
+
+* at edge F+1 the rail enters its new state (``STATUS.RAIL_STATE``),
+  ``pgood_o`` is low and ``fault_alert_o`` is high;
+* from edge F+2, every ``ps_en_o`` and every ``ps_pwm_o`` is low, and a
+  pulse in progress is cut at that edge;
+* the entry is in the log from cycle F+3 when it waits alone (see Cause log).
+
+While the rail already lets the condition count, F is the edge at which its
+flag registers, and it follows from the sample that completes the condition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Completing sample
+     - Flag registered at F
+     - ``ps_en_o`` low from
+   * - Overvoltage, undervoltage
+     - error sample registered at edge E0 (``adc_err_valid_i`` high in cycle
+       E0-1)
+     - E0+1
+     - E0+3
+   * - Per-phase overcurrent, where p is the lowest phase whose count
+       reaches max(COUNT, 1) with the set
+     - current-sense set accepted in cycle v
+     - v+4+p
+     - v+6+p
+   * - Total overcurrent
+     - current-sense set accepted in cycle v
+     - v+12
+     - v+14
+   * - Over-temperature
+     - temperature sample registered at edge T0 (``temp_valid_i`` high in
+       cycle T0-1)
+     - T0+1
+     - T0+3
+
+For example, take OV_CFG.COUNT at 2 and OV_CFG.RESPONSE at shutdown, with
+the rail in REGULATE. ``adc_err_valid_i`` is high in cycles 999 and 1015,
+and both samples are below -OV_CFG.THRESHOLD. They are registered at edges
+1000 and 1016, and the count reaches 2 at edge 1017, which is F. At edge 1018
+the rail enters FAULT_OFF, ``pgood_o`` falls and ``fault_alert_o`` rises.
+From edge 1019 every ``ps_en_o`` and ``ps_pwm_o`` is low. The entry (source
+rail, index 0, cause 9, action shutdown, repeat count 1) is in the log from
+cycle 1020 and is stamped with the microsecond count of cycle 1017.
 
 Requests that meet
 ------------------
