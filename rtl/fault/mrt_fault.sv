@@ -235,7 +235,8 @@ module mrt_fault
       cal_status_i.table_entries,
       isense_out_i.total_filtered,
       isense_out_i.total_valid,
-      isense_out_i.oc_phase_now
+      isense_out_i.oc_phase_now,
+      isense_out_i.ilim_phase_now
   };
 
 endmodule

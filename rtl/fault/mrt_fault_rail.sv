@@ -78,9 +78,9 @@ module mrt_fault_rail
   logic        [        UsW-1:0] timer_q;
   logic        [        UsW-1:0] timer_d;
   logic                          timer_en;
-  logic        [FaultCountW-1:0] hiccup_q;
-  logic        [FaultCountW-1:0] hiccup_d;
-  logic                          hiccup_en;
+  logic        [FaultCountW-1:0] restart_count_q;
+  logic        [FaultCountW-1:0] restart_count_d;
+  logic                          restart_count_en;
   prot_mask_t                    condition_q;
   prot_mask_t                    shutdown_wait_q;
   prot_mask_t                    shutdown_wait_d;
@@ -130,7 +130,11 @@ module mrt_fault_rail
   end
 
   // Resolve the responses, latch first and then a cleared rail enable
+  // Shutdown and hiccup share one restart bound, so that a fault which clears
+  // as soon as the stages are off cannot restart the rail without end.
   outcome_e outcome;
+  logic     restarts_spent;
+  assign restarts_spent = restart_count_q >= limit_cfg_i.hiccup_max;
 
   always_comb begin
     if (|raised_latch) begin
@@ -138,9 +142,9 @@ module mrt_fault_rail
     end else if (!rail_en_i) begin
       outcome = OUTCOME_NONE;
     end else if (|raised_shutdown) begin
-      outcome = OUTCOME_SHUTDOWN;
+      outcome = restarts_spent ? OUTCOME_HICCUP_LIMIT : OUTCOME_SHUTDOWN;
     end else if (|raised_hiccup) begin
-      outcome = (hiccup_q >= limit_cfg_i.hiccup_max) ? OUTCOME_HICCUP_LIMIT : OUTCOME_HICCUP;
+      outcome = restarts_spent ? OUTCOME_HICCUP_LIMIT : OUTCOME_HICCUP;
     end else begin
       outcome = OUTCOME_NONE;
     end
@@ -180,7 +184,9 @@ module mrt_fault_rail
   // CALIBRATE and SOFTSTART ignore all_done and ss_done in their first cycle,
   // because both come from units that answer the new state one edge later.
   prot_mask_t shutdown_left;
+  logic       wait_done;
   assign shutdown_left = shutdown_wait_q & ~cleared;
+  assign wait_done = timer_q >= limit_cfg_i.hiccup_wait_us;
 
   always_comb begin
     state_d = state_q;
@@ -213,14 +219,14 @@ module mrt_fault_rail
       RAIL_FAULT_OFF: begin
         if (!rail_en_i) begin
           state_d = RAIL_OFF;
-        end else if (shutdown_left == '0) begin
+        end else if ((shutdown_left == '0) && wait_done) begin
           state_d = RAIL_SOFTSTART;
         end
       end
       RAIL_HICCUP_WAIT: begin
         if (!rail_en_i) begin
           state_d = RAIL_OFF;
-        end else if (timer_q >= limit_cfg_i.hiccup_wait_us) begin
+        end else if (wait_done) begin
           state_d = RAIL_SOFTSTART;
         end
       end
@@ -237,8 +243,10 @@ module mrt_fault_rail
 
   logic state_change;
   logic softstart_entry;
+  logic restart_entry;
   assign state_change = state_d != state_q;
   assign softstart_entry = state_change && (state_d == RAIL_SOFTSTART);
+  assign restart_entry = state_change && ((state_d == RAIL_FAULT_OFF) || (state_d == RAIL_HICCUP_WAIT));
 
   // Remember which shutdown conditions must clear
   always_comb begin
@@ -281,20 +289,21 @@ module mrt_fault_rail
     end
   end
 
-  // Count hiccups, cleared after a full wait in REGULATE
-  logic hiccup_clear;
-  assign hiccup_clear = fault_clear_i || (state_q == RAIL_OFF) ||
-                        ((state_q == RAIL_REGULATE) && (timer_q >= limit_cfg_i.hiccup_wait_us));
+  // Count shutdown and hiccup restarts, cleared after a full wait in REGULATE
+  // An entry needs the count below MAX, so the increment cannot wrap.
+  logic restart_count_clear;
+  assign restart_count_clear = fault_clear_i || (state_q == RAIL_OFF) ||
+                               ((state_q == RAIL_REGULATE) && wait_done);
 
   always_comb begin
-    hiccup_en = 1'b0;
-    hiccup_d  = hiccup_q;
-    if (state_d == RAIL_HICCUP_WAIT && state_q != RAIL_HICCUP_WAIT) begin
-      hiccup_en = hiccup_q != '1;
-      hiccup_d  = hiccup_q + 1'b1;
-    end else if (hiccup_clear) begin
-      hiccup_en = hiccup_q != '0;
-      hiccup_d  = '0;
+    restart_count_en = 1'b0;
+    restart_count_d  = restart_count_q;
+    if (restart_entry) begin
+      restart_count_en = 1'b1;
+      restart_count_d  = restart_count_q + 1'b1;
+    end else if (restart_count_clear) begin
+      restart_count_en = restart_count_q != '0;
+      restart_count_d  = '0;
     end
   end
 
@@ -309,7 +318,7 @@ module mrt_fault_rail
       pgood_q         <= 1'b0;
       condition_q     <= '0;
       timer_q         <= '0;
-      hiccup_q        <= '0;
+      restart_count_q <= '0;
       shutdown_wait_q <= '0;
     end else begin
       state_q       <= state_d;
@@ -322,8 +331,8 @@ module mrt_fault_rail
       if (timer_en) begin
         timer_q <= timer_d;
       end
-      if (hiccup_en) begin
-        hiccup_q <= hiccup_d;
+      if (restart_count_en) begin
+        restart_count_q <= restart_count_d;
       end
       if (shutdown_wait_en) begin
         shutdown_wait_q <= shutdown_wait_d;
@@ -338,7 +347,7 @@ module mrt_fault_rail
   assign ov_mask_o = hold_q;
   assign ss_restart_o = ss_restart_q;
   assign pgood_o = pgood_q;
-  assign hiccup_count_o = hiccup_q;
+  assign hiccup_count_o = restart_count_q;
   assign fault_state_next_o = (state_d == RAIL_FAULT_OFF) || (state_d == RAIL_HICCUP_WAIT) ||
                               (state_d == RAIL_LATCHED);
 
@@ -359,7 +368,9 @@ module mrt_fault_rail
       limit_cfg_i.add_threshold,
       limit_cfg_i.shed_dwell_us,
       limit_cfg_i.min_phases,
-      limit_cfg_i.shed_en
+      limit_cfg_i.shed_en,
+      limit_cfg_i.ilim_limit,
+      limit_cfg_i.ilim_en
   };
 
 endmodule
