@@ -2,16 +2,23 @@
 
 module mrt_fault_chk
   import mrt_pkg::*;
-(
+#(
+    parameter int unsigned NumSlots = 23
+) (
     // A checker reads only the fields its properties need
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic          clk_i,
-    input logic          rst_ni,
-    input cmd_t          cmd_i,
-    input cal_fault_t    cal_fault_i,
-    input fault_cal_t    fault_cal_i,
-    input fault_ctrl_t   fault_ctrl_i,
-    input fault_status_t fault_status_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input limit_cfg_t                   limit_cfg_i,
+    input cmd_t                         cmd_i,
+    input ref_out_t                     ref_out_i,
+    input cal_fault_t                   cal_fault_i,
+    input fault_cal_t                   fault_cal_i,
+    input fault_ctrl_t                  fault_ctrl_i,
+    input fault_status_t                fault_status_i,
+    input logic          [NumSlots-1:0] raise_i,
+    input source_e       [NumSlots-1:0] source_i,
+    input cause_e        [NumSlots-1:0] cause_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -116,6 +123,94 @@ module mrt_fault_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
       fault_status_i.dropped >= dropped_past)
   else $error("dropped count went down from %0d", dropped_past);
+
+  // Look up the configured response of a rail cause
+  function automatic response_e response_of(cause_e cause);
+    case (cause)
+      CAUSE_OVERVOLTAGE: return limit_cfg_i.ov_response;
+      CAUSE_UNDERVOLTAGE: return limit_cfg_i.uv_response;
+      CAUSE_OC_PHASE: return limit_cfg_i.oc_phase_response;
+      CAUSE_OC_TOTAL: return limit_cfg_i.oc_total_response;
+      CAUSE_OVERTEMP: return limit_cfg_i.ot_response;
+      default: return RESP_LOG_ONLY;
+    endcase
+  endfunction
+
+  // Sort the raised protection causes by their configured response
+  logic restart_raised;
+  logic latch_raised;
+
+  always_comb begin
+    restart_raised = 1'b0;
+    latch_raised   = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      response_e response;
+      response = response_of(cause_i[s]);
+      if (raise_i[s] && (source_i[s] == SRC_RAIL)) begin
+        latch_raised = latch_raised || (response == RESP_LATCH);
+        restart_raised = restart_raised || (response == RESP_SHUTDOWN) || (response == RESP_HICCUP);
+      end
+    end
+  end
+
+  // Count the microsecond ticks since the rail entered FAULT_OFF
+  logic [UsW-1:0] off_ticks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      off_ticks_q <= '0;
+    end else if (state != RAIL_FAULT_OFF) begin
+      off_ticks_q <= '0;
+    end else if (ref_out_i.us_tick && (off_ticks_q != '1)) begin
+      off_ticks_q <= off_ticks_q + 1'b1;
+    end
+  end
+
+  logic [FaultCountW-1:0] restarts;
+  logic [FaultCountW-1:0] restart_max;
+  logic [FaultCountW-1:0] restarts_past;
+  logic [FaultCountW-1:0] restart_max_past;
+
+  assign restarts = fault_status_i.hiccup_count;
+  assign restart_max = limit_cfg_i.hiccup_max;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restarts_past    <= '0;
+      restart_max_past <= '0;
+    end else begin
+      restarts_past    <= restarts;
+      restart_max_past <= restart_max;
+    end
+  end
+
+  // Hold FAULT_OFF for the minimum off time
+  logic off_time_short;
+  assign off_time_short = off_ticks_q < limit_cfg_i.hiccup_wait_us;
+
+  a_fault_off_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+      (state == RAIL_FAULT_OFF && off_time_short) |=> state != RAIL_SOFTSTART)
+  else $error("rail left FAULT_OFF before HICCUP_CFG.WAIT_US ticks");
+
+  // Latch a shutdown or hiccup response that finds the restart count at MAX
+  a_restart_limit_latches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+      (restart_raised && cmd_i.rail_en && restarts >= restart_max) |=> state == RAIL_LATCHED)
+  else $error("restart response at the restart bound did not latch");
+
+  // Count a shutdown or hiccup response below MAX as one restart
+  a_restart_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+      (restart_raised && !latch_raised && cmd_i.rail_en && restarts < restart_max) |=>
+      ((state == RAIL_FAULT_OFF || state == RAIL_HICCUP_WAIT) && restarts == restarts_past + 1'b1))
+  else $error("restart response below the bound did not count one restart");
+
+  // Raise the restart count only up to MAX
+  a_restart_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+      restarts > restarts_past |-> restarts <= restart_max_past)
+  else $error("restart count rose to %0d past MAX %0d", restarts, restart_max_past);
 
   // Count the retries since each line's last pass, give-up or dropped retry
   logic [NumLines-1:0][RetryW:0] retries_q;

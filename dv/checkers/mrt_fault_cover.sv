@@ -21,7 +21,9 @@ module mrt_fault_cover
     input logic          [ NumSlots-1:0]               raise_i,
     input source_e       [ NumSlots-1:0]               source_i,
     input logic          [ NumSlots-1:0][LineIdxW-1:0] index_i,
-    input cause_e        [ NumSlots-1:0]               cause_i
+    input cause_e        [ NumSlots-1:0]               cause_i,
+    input logic                                        shutdown_cleared_i,
+    input logic                                        wait_done_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -183,6 +185,20 @@ module mrt_fault_cover
   overtemp_shutdown : cover property (@(posedge clk_i) disable iff (!rst_ni) rail_cause[CAUSE_OVERTEMP] && (limit_cfg_i.ot_response == RESP_SHUTDOWN));
   overtemp_hiccup : cover property (@(posedge clk_i) disable iff (!rst_ni) rail_cause[CAUSE_OVERTEMP] && (limit_cfg_i.ot_response == RESP_HICCUP));
   overtemp_log_only : cover property (@(posedge clk_i) disable iff (!rst_ni) rail_cause[CAUSE_OVERTEMP] && (limit_cfg_i.ot_response == RESP_LOG_ONLY));
+
+  // Restart bound and minimum off time
+  logic shutdown_raised;
+  logic off_time_holds;
+
+  assign shutdown_raised = (rail_cause[CAUSE_OVERVOLTAGE] && (limit_cfg_i.ov_response == RESP_SHUTDOWN)) ||
+                           (rail_cause[CAUSE_UNDERVOLTAGE] && (limit_cfg_i.uv_response == RESP_SHUTDOWN)) ||
+                           (rail_cause[CAUSE_OC_PHASE] && (limit_cfg_i.oc_phase_response == RESP_SHUTDOWN)) ||
+                           (rail_cause[CAUSE_OC_TOTAL] && (limit_cfg_i.oc_total_response == RESP_SHUTDOWN)) ||
+                           (rail_cause[CAUSE_OVERTEMP] && (limit_cfg_i.ot_response == RESP_SHUTDOWN));
+  assign off_time_holds = (fault_ctrl_i.rail_state == RAIL_FAULT_OFF) && shutdown_cleared_i && !wait_done_i;
+
+  shutdown_restart_limit : cover property (@(posedge clk_i) disable iff (!rst_ni) shutdown_raised && rail_cause[CAUSE_HICCUP_LIMIT]);
+  fault_off_held : cover property (@(posedge clk_i) disable iff (!rst_ni) off_time_holds);
 
   // Cause log
   log_full : cover property (@(posedge clk_i) disable iff (!rst_ni) fault_status_i.level == LogLevelW'(LogDepth));
