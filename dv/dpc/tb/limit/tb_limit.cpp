@@ -513,7 +513,10 @@ int main(int argc, char** argv) {
   }
 #if VM_COVERAGE
   if (const char* folder = std::getenv("MRT_COVERAGE_DIR")) {
-    const std::string path = std::string(folder) + "/tb_dpc_limit_" + selected + ".dat";
+    // Name the data by the test, so the runs of one binary keep their own
+    const char* test = std::getenv("MRT_TEST_NAME");
+    const std::string name = test ? std::string(test) : "tb_dpc_limit_" + selected + "_" + std::to_string(seed);
+    const std::string path = std::string(folder) + "/" + name + ".dat";
     context->coveragep()->write(path.c_str());
   }
 #endif
