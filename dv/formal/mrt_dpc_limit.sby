@@ -1,0 +1,38 @@
+# Limiter cap proofs, one domain
+#
+# The PI engine (u_pi) is cut at its outputs, which are then free in every
+# cycle, so the cap properties hold for any loop output.
+#
+# check  cap floor, software maximum, fail-safe cap, raise limit, one change
+#        per pass and the update strobe, with lemmas, by k-induction at
+#        depth 2 (unbounded)
+# reach  a cap that falls and then rises by exactly its raise step, found by
+#        a bounded search of 30 steps that must fail
+
+[tasks]
+check
+reach
+
+[options]
+check: mode prove
+check: depth 2
+reach: mode bmc
+reach: depth 30
+reach: expect fail
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+check: read_slang -D MRT_DPC_LIM_LEMMAS mrt_dpc_pkg.sv mrt_dpc_limit_pi.sv mrt_dpc_limit.sv mrt_dpc_limit_props.sv --top mrt_dpc_limit_props
+reach: read_slang -D MRT_DPC_LIM_REACH mrt_dpc_pkg.sv mrt_dpc_limit_pi.sv mrt_dpc_limit.sv mrt_dpc_limit_props.sv --top mrt_dpc_limit_props
+hierarchy -top mrt_dpc_limit_props
+cutpoint mrt_dpc_limit*/u_pi
+prep -top mrt_dpc_limit_props
+
+[files]
+$MRT_RTL_ROOT/dpc/pkg/mrt_dpc_pkg.sv
+$MRT_RTL_ROOT/dpc/limit/mrt_dpc_limit_pi.sv
+$MRT_RTL_ROOT/dpc/limit/mrt_dpc_limit.sv
+dv/formal/mrt_dpc_limit_props.sv

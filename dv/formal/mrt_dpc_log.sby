@@ -1,0 +1,33 @@
+# Event log proofs, one domain (eight sources)
+#
+# check  count, drops and strobes against the model, and a freely chosen
+#        written request that keeps its place and reaches the head unchanged,
+#        with lemmas, by k-induction at depth 1 (unbounded)
+# reach  a full log that drops and a followed entry written behind three
+#        others that reaches the head, found by a bounded search of 24 steps
+#        that must fail
+
+[tasks]
+check
+reach
+
+[options]
+check: mode prove
+check: depth 1
+reach: mode bmc
+reach: depth 24
+reach: expect fail
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+check: read_slang mrt_dpc_pkg.sv mrt_dpc_log.sv mrt_dpc_log_props.sv --top mrt_dpc_log_props
+reach: read_slang -D MRT_DPC_LOG_REACH mrt_dpc_pkg.sv mrt_dpc_log.sv mrt_dpc_log_props.sv --top mrt_dpc_log_props
+prep -top mrt_dpc_log_props
+
+[files]
+$MRT_RTL_ROOT/dpc/pkg/mrt_dpc_pkg.sv
+$MRT_RTL_ROOT/dpc/log/mrt_dpc_log.sv
+dv/formal/mrt_dpc_log_props.sv
