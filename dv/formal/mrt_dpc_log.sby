@@ -23,7 +23,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-check: read_slang mrt_dpc_pkg.sv mrt_dpc_log.sv mrt_dpc_log_props.sv --top mrt_dpc_log_props
+check: read_slang -D MRT_DPC_LOG_LEMMAS mrt_dpc_pkg.sv mrt_dpc_log.sv mrt_dpc_log_props.sv --top mrt_dpc_log_props
 reach: read_slang -D MRT_DPC_LOG_REACH mrt_dpc_pkg.sv mrt_dpc_log.sv mrt_dpc_log_props.sv --top mrt_dpc_log_props
 prep -top mrt_dpc_log_props
 

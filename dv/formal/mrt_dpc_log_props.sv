@@ -175,6 +175,7 @@ module mrt_dpc_log_props
     end
   end
 
+`ifdef MRT_DPC_LOG_LEMMAS
   // Tie the log's registers to the model
   // They name internal signals, so a renamed register fails the proof
   // rather than weakening it.
@@ -187,6 +188,7 @@ module mrt_dpc_log_props
               (u_log.log_entry_q[u_log.log_head_q+PtrW'(watch_place_q)] == watch_entry_q));
     end
   end
+`endif
 `else
   // Show a full log that drops, and a followed entry that reaches the head
   // behind three others: the task expects the assertion to fail
