@@ -8,3 +8,9 @@
 `include "mrt_dpc_regs_bind.svh"
 `include "mrt_dpc_sense_bind.svh"
 `include "mrt_dpc_throttle_bind.svh"
+
+// Proof property binds
+`include "mrt_dpc_commit_formal_bind.svh"
+`include "mrt_dpc_limit_formal_bind.svh"
+`include "mrt_dpc_log_formal_bind.svh"
+`include "mrt_dpc_throttle_formal_bind.svh"
