@@ -160,11 +160,19 @@ pnr-equiv:
 	@echo "pnr: routed netlist proved equal to the RTL"
 
 # Bound checkers in Poppy: the on-time unit tests, a top-level fault test and a
-# PHASE_EN take-out and return, each built through Poppy's Verilator interface
-# into a folder of its own
+# PHASE_EN take-out and return, four tests of the droop and power controller
+# and its limiter bench, each built through Poppy's Verilator interface into a
+# folder of its own
 POPPY ?= poppy
 SIMCHECK_DIR := $(MRT_BUILD_ROOT)/simcheck
 SIMCHECK_TOP_TESTS := top_fault_stop_600k recov_phase_en_live
+
+# Droop and power controller tests, run with every bound checker, the proof
+# properties included, and the limiter bench with its own checker and the cap
+# proof properties
+SIMCHECK_DPC_TESTS := dpc_sweep_commit dpc_telem_lost dpc_log_full dpc_random_seed1
+SIMCHECK_LIMIT_CHECKERS := $(addprefix $(CURDIR)/dv/dpc/checkers/, \
+  mrt_dpc_limit_chk.sv mrt_dpc_limit_bind.svh mrt_dpc_limit_formal_chk.sv mrt_dpc_limit_formal_bind.svh)
 
 # Build mrt_sim without waveforms, because Poppy's trace class lacks the time
 # unit calls that the harness makes when tracing is on
@@ -194,6 +202,32 @@ simcheck:
 	    || { tail -n 40 $$log; echo "simcheck: $$name FAILED"; exit 1; }; \
 	  echo "simcheck: $$name passed"; \
 	done
+	@echo "simcheck: building mrt_dpc_sim in Poppy, four domains"
+	@$(MAKE) --no-print-directory -s -f dv/dpc/sim/sim.mk MRT_BUILD_ROOT=$(SIMCHECK_DIR) \
+	  VERILATOR="$(POPPY) verilate" $(SIMCHECK_SIM_FLAGS) DOMAIN_BUILDS=4 JOBS=$(JOBS) \
+	  > $(SIMCHECK_DIR)/dpc-sim-build.log 2>&1 \
+	  || { tail -n 40 $(SIMCHECK_DIR)/dpc-sim-build.log; echo "simcheck: mrt_dpc_sim build FAILED"; exit 1; }
+	@for name in $(SIMCHECK_DPC_TESTS); do \
+	  echo "simcheck: $$name in Poppy"; \
+	  command=$$(awk -F '\t' -v name=$$name \
+	    '$$1 == name { sub(/^timeout=[0-9]+ +/, "", $$2); print $$2 }' dv/dpc/tests/tests.txt); \
+	  [ -n "$$command" ] || { echo "simcheck: $$name is not in dv/dpc/tests/tests.txt"; exit 1; }; \
+	  log=$(SIMCHECK_DIR)/$$name.log; \
+	  MRT_BUILD_ROOT=$(SIMCHECK_DIR) bash -c "$$command" > $$log 2>&1 && grep -qx 'TEST PASSED' $$log \
+	    || { tail -n 40 $$log; echo "simcheck: $$name FAILED"; exit 1; }; \
+	  grep -q 'checkers bound' $$log || { echo "simcheck: $$name ran without its bound checkers"; exit 1; }; \
+	  echo "simcheck: $$name passed"; \
+	done
+	@echo "simcheck: limiter unit bench in Poppy, with the cap proof properties bound"
+	@$(MAKE) --no-print-directory -s -f dv/dpc/tb/limit/Makefile MRT_BUILD_ROOT=$(SIMCHECK_DIR) \
+	  VERILATOR="$(POPPY) verilate" JOBS=$(JOBS) CHECKER_SOURCES="$(SIMCHECK_LIMIT_CHECKERS)" \
+	  > $(SIMCHECK_DIR)/dpc-limit-build.log 2>&1 \
+	  || { tail -n 40 $(SIMCHECK_DIR)/dpc-limit-build.log; echo "simcheck: limiter bench build FAILED"; exit 1; }
+	@log=$(SIMCHECK_DIR)/tb_dpc_limit.log; \
+	  $(SIMCHECK_DIR)/tb_dpc_limit_4/Vmrt_dpc_limit_tb --case all --seed 1 > $$log 2>&1 \
+	  && grep -qx 'TEST PASSED' $$log \
+	  || { tail -n 40 $$log; echo "simcheck: limiter bench FAILED"; exit 1; }; \
+	  echo "simcheck: limiter bench passed"
 	@echo "simcheck: every test passed with its bound checkers"
 
 # Netlist simulation with the ASAP7 cell models
