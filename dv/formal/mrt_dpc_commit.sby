@@ -6,6 +6,9 @@
 # reach  a throttle group that waits for its safe point and applies, and a
 #        commit that lands on an apply, found by a bounded search of 8 steps
 #        that must fail
+#
+# A copy of the commit unit whose throttle safe point always held failed
+# commit_thr_held at step 3 of a bounded search.
 
 [tasks]
 check

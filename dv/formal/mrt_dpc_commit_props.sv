@@ -6,28 +6,28 @@ module mrt_dpc_commit_props
 #(
     parameter int unsigned Domains = 2
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input reg_groups_t                                  commit_i,
-    input reg_groups_t                                  force_i,
-    input logic                                         enable_i,
-    input logic             [Domains-1:0]               open_i,
-    input logic             [Domains-1:0][LevelW-1:0]   level_i,
-    input logic                                         apply_i,
-    input dpc_det_cfg_t     [Domains-1:0]               det_shadow_i,
-    input dpc_thr_cfg_t     [Domains-1:0]               thr_shadow_i,
-    input dpc_lim_dom_cfg_t [Domains-1:0]               lim_dom_shadow_i,
-    input dpc_lim_pkg_cfg_t                             lim_pkg_shadow_i
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input reg_groups_t                                commit_i,
+    input reg_groups_t                                force_i,
+    input logic                                       enable_i,
+    input logic             [Domains-1:0]             open_i,
+    input logic             [Domains-1:0][LevelW-1:0] level_i,
+    input logic                                       apply_i,
+    input dpc_det_cfg_t     [Domains-1:0]             det_shadow_i,
+    input dpc_thr_cfg_t     [Domains-1:0]             thr_shadow_i,
+    input dpc_lim_dom_cfg_t [Domains-1:0]             lim_dom_shadow_i,
+    input dpc_lim_pkg_cfg_t                           lim_pkg_shadow_i
 );
 
-  logic                                   init_q = 1'b1;
+  logic                           init_q = 1'b1;
 
-  dpc_det_cfg_t     [Domains-1:0]         det_live;
-  dpc_thr_cfg_t     [Domains-1:0]         thr_live;
-  dpc_lim_dom_cfg_t [Domains-1:0]         lim_dom_live;
-  dpc_lim_pkg_cfg_t                       lim_pkg_live;
-  reg_groups_t                            pending;
-  logic             [Domains-1:0]         close;
+  dpc_det_cfg_t     [Domains-1:0] det_live;
+  dpc_thr_cfg_t     [Domains-1:0] thr_live;
+  dpc_lim_dom_cfg_t [Domains-1:0] lim_dom_live;
+  dpc_lim_pkg_cfg_t               lim_pkg_live;
+  reg_groups_t                    pending;
+  logic             [Domains-1:0] close;
 
   mrt_dpc_regs_commit #(
       .NumDomains(Domains)

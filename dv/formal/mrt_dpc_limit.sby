@@ -8,6 +8,10 @@
 #        depth 2 (unbounded)
 # reach  a cap that falls and then rises by exactly its raise step, found by
 #        a bounded search of 30 steps that must fail
+#
+# Copies of the limiter whose cap skipped the rate limit, or whose bound left
+# out the fail-safe cap, failed lim_raise_limit at step 23 and
+# lim_cap_failsafe at step 11 of bounded searches without the lemmas.
 
 [tasks]
 check

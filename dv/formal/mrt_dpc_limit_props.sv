@@ -5,25 +5,25 @@ module mrt_dpc_limit_props
 #(
     parameter int unsigned Domains = 1
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input dpc_glb_cfg_t                              glb_i,
-    input dpc_time_t                                 time_i,
-    input dpc_lim_pkg_cfg_t                          pkg_cfg_i,
-    input dpc_lim_dom_cfg_t [Domains-1:0]            dom_cfg_i,
-    input dpc_meter_t       [Domains-1:0]            meter_i,
-    input dpc_pkg_avg_t                              pkg_avg_i,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input dpc_glb_cfg_t                             glb_i,
+    input dpc_time_t                                time_i,
+    input dpc_lim_pkg_cfg_t                         pkg_cfg_i,
+    input dpc_lim_dom_cfg_t [Domains-1:0]           dom_cfg_i,
+    input dpc_meter_t       [Domains-1:0]           meter_i,
+    input dpc_pkg_avg_t                             pkg_avg_i,
     input logic             [Domains-1:0][CurW-1:0] cur_avg_i,
-    input logic                                      avg_done_i
+    input logic                                     avg_done_i
 );
 
   // Register the caps in cycle T + C + 5 of a pass, C loops
   localparam int unsigned CapStep = NumPkgLoops + Domains + 5;
   localparam int unsigned StepW = 5;
 
-  logic                                init_q = 1'b1;
+  logic                                 init_q = 1'b1;
 
-  logic                                apply;
+  logic                                 apply;
   logic         [Domains-1:0][CapW-1:0] cap;
   logic         [Domains-1:0]           update;
   logic         [Domains-1:0][CapW-1:0] all_cap;
@@ -96,7 +96,7 @@ module mrt_dpc_limit_props
     logic            in_pass_q;
     logic            live;
     logic            cap_cycle;
-    logic [CapW:0]   rise_sum;
+    logic [  CapW:0] rise_sum;
     logic [CapW-1:0] rise;
     logic [CapW-1:0] rise_bound;
     logic [CapW-1:0] sw_bound;

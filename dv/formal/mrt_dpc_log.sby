@@ -6,6 +6,10 @@
 # reach  a full log that drops and a followed entry written behind three
 #        others that reaches the head, found by a bounded search of 24 steps
 #        that must fail
+#
+# Copies of the log whose room ignored a pop of the same cycle, or that placed
+# one cycle's requests in reverse source order, failed log_drops at step 4 and
+# log_entry_at_head at step 2 of bounded searches without the lemmas.
 
 [tasks]
 check

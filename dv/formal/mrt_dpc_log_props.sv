@@ -5,11 +5,11 @@ module mrt_dpc_log_props
 #(
     parameter int unsigned Domains = 1
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
-    input dpc_log_req_t [Domains*SrcPerDomain:0]         req_i,
-    input logic                                          pop_i,
-    input logic                                          watch_i,
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input dpc_log_req_t [            Domains*SrcPerDomain:0] req_i,
+    input logic                                              pop_i,
+    input logic                                              watch_i,
     input logic         [$clog2(Domains*SrcPerDomain+1)-1:0] watch_source_i
 );
 
@@ -101,7 +101,7 @@ module mrt_dpc_log_props
   logic [ CountW-1:0]             written;
   logic [ CountW-1:0]             lost;
   logic [    DropW:0]             drops_sum;
-  logic [   DropW-1:0]            model_drops_q;
+  logic [  DropW-1:0]             model_drops_q;
   logic                           model_pushed_q;
   logic                           model_dropped_q;
 
@@ -134,11 +134,11 @@ module mrt_dpc_log_props
   end
 
   // Follow one written request, chosen freely, to the head
-  logic                watch_armed_q;
-  logic [CountW-1:0]   watch_place_q;
-  dpc_log_entry_t      watch_entry_q;
-  logic                watch_leaves;
-  logic                watch_takes;
+  logic                        watch_armed_q;
+  logic           [CountW-1:0] watch_place_q;
+  dpc_log_entry_t              watch_entry_q;
+  logic                        watch_leaves;
+  logic                        watch_takes;
 
   assign watch_leaves = watch_armed_q && (watch_place_q == '0) && model_pop;
   assign watch_takes = (!watch_armed_q || watch_leaves) && watch_i &&
@@ -171,7 +171,8 @@ module mrt_dpc_log_props
       log_dropped : assert (dropped == model_dropped_q);
       log_empty_head : assert ((count != '0) || (head == '0));
       log_entry_in_order : assert (!watch_armed_q || (watch_place_q < CountW'(count)));
-      log_entry_at_head : assert (!(watch_armed_q && (watch_place_q == '0)) || (head == watch_entry_q));
+      log_entry_at_head :
+      assert (!(watch_armed_q && (watch_place_q == '0)) || (head == watch_entry_q));
     end
   end
 

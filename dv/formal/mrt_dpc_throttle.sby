@@ -4,6 +4,9 @@
 #        lemmas, by k-induction at depth 3 (unbounded)
 # reach  a fall of two levels, each after its hold and release, found by a
 #        bounded search of 16 steps that must fail
+#
+# A copy of the arbiter whose release counter was not cleared at a fall failed
+# thr_hold_release_wait at step 5 of a bounded search without the lemmas.
 
 [tasks]
 check

@@ -19,13 +19,13 @@ module mrt_dpc_throttle_props
 
   localparam int unsigned GapW = CycleW + 2;
 
-  logic                                   init_q = 1'b1;
+  logic                           init_q = 1'b1;
 
-  logic         [Domains-1:0][LevelW-1:0] level;
-  logic         [Domains-1:0]             boost;
-  logic                                   prochot_n;
-  logic         [Domains-1:0][LevelW-1:0] regs_level;
-  logic                                   regs_prochot;
+  logic [Domains-1:0][LevelW-1:0] level;
+  logic [Domains-1:0]             boost;
+  logic                           prochot_n;
+  logic [Domains-1:0][LevelW-1:0] regs_level;
+  logic                           regs_prochot;
 
   mrt_dpc_throttle #(
       .NumDomains(Domains)
@@ -75,7 +75,7 @@ module mrt_dpc_throttle_props
         if (cfg_i[d].action[droop_level_i[d]-1].level > request[d]) begin
           request[d] = cfg_i[d].action[droop_level_i[d]-1].level;
         end
-        boost_wanted[d] = cfg_i[d].action[droop_level_i[d]-1].boost;
+        boost_wanted[d]   = cfg_i[d].action[droop_level_i[d]-1].boost;
         prochot_wanted[d] = prochot_wanted[d] || cfg_i[d].action[droop_level_i[d]-1].prochot;
       end
       if (pkg_trip_i) begin
@@ -231,7 +231,8 @@ module mrt_dpc_throttle_props
         thr_regs_level : assert (regs_level[d] == level[d]);
         thr_idle : assert (prev_active_q || (level[d] == '0));
         thr_never_below : assert (!prev_active_q || (level[d] >= prev_request_q));
-        thr_rise_at_once : assert (!(prev_active_q && prev_reach_q) || (level[d] == prev_request_q));
+        thr_rise_at_once :
+        assert (!(prev_active_q && prev_reach_q) || (level[d] == prev_request_q));
         thr_hold_release_wait : assert (!prev_wait_q || (level[d] == level_prev_q));
         thr_release_one_level : assert (!prev_due_q || (level[d] == level_prev_q - 1'b1));
         thr_boost : assert (boost[d] == prev_boost_q);
