@@ -65,19 +65,27 @@ module mrt_dpc_commit_formal_chk
   // Check the pending flags, the applies and the event close
   commit_pending_det :
   assert property (commit_pending_o.det[NumDomains-1:0] == model_pending_q.det[NumDomains-1:0])
-  else $error("detector pending flags %b, model expects %b", commit_pending_o.det,
-              model_pending_q.det);
+  else
+    $error(
+        "detector pending flags %b, model expects %b", commit_pending_o.det, model_pending_q.det
+    );
 
   commit_pending_thr :
   assert property (commit_pending_o.thr[NumDomains-1:0] == model_pending_q.thr[NumDomains-1:0])
-  else $error("throttle pending flags %b, model expects %b", commit_pending_o.thr,
-              model_pending_q.thr);
+  else
+    $error(
+        "throttle pending flags %b, model expects %b", commit_pending_o.thr, model_pending_q.thr
+    );
 
   commit_pending_lim_dom :
   assert property (commit_pending_o.lim_dom[NumDomains-1:0] ==
                    model_pending_q.lim_dom[NumDomains-1:0])
-  else $error("limiter pending flags %b, model expects %b", commit_pending_o.lim_dom,
-              model_pending_q.lim_dom);
+  else
+    $error(
+        "limiter pending flags %b, model expects %b",
+        commit_pending_o.lim_dom,
+        model_pending_q.lim_dom
+    );
 
   commit_pending_lim_pkg :
   assert property (commit_pending_o.lim_pkg == model_pending_q.lim_pkg)
@@ -113,9 +121,7 @@ module mrt_dpc_commit_formal_chk
     else $error("domain %0d throttle group changed without an apply", d);
 
     commit_lim_dom_applied :
-    assert property (model_apply.lim_dom[d] |=> regs_lim_dom_cfg_o[d] == $past(
-        lim_dom_shadow_i[d]
-    ))
+    assert property (model_apply.lim_dom[d] |=> regs_lim_dom_cfg_o[d] == $past(lim_dom_shadow_i[d]))
     else $error("domain %0d limiter group not copied at its apply", d);
 
     commit_lim_dom_held :

@@ -5,16 +5,16 @@ module mrt_dpc_limit_formal_chk
 #(
     parameter int unsigned NumDomains = 4
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input dpc_glb_cfg_t                                 regs_lim_glb_i,
-    input dpc_lim_pkg_cfg_t                             regs_lim_pkg_cfg_i,
-    input dpc_lim_dom_cfg_t [NumDomains-1:0]            regs_lim_dom_cfg_i,
-    input dpc_meter_t       [NumDomains-1:0]            pwr_lim_meter_i,
-    input logic                                         lim_regs_apply_o,
-    input logic             [NumDomains-1:0][CapW-1:0]  cap_value_o,
-    input logic             [NumDomains-1:0]            cap_update_o,
-    input logic             [NumDomains-1:0][CapW-1:0]  lim_all_cap_o
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input dpc_glb_cfg_t                                regs_lim_glb_i,
+    input dpc_lim_pkg_cfg_t                            regs_lim_pkg_cfg_i,
+    input dpc_lim_dom_cfg_t [NumDomains-1:0]           regs_lim_dom_cfg_i,
+    input dpc_meter_t       [NumDomains-1:0]           pwr_lim_meter_i,
+    input logic                                        lim_regs_apply_o,
+    input logic             [NumDomains-1:0][CapW-1:0] cap_value_o,
+    input logic             [NumDomains-1:0]           cap_update_o,
+    input logic             [NumDomains-1:0][CapW-1:0] lim_all_cap_o
 );
 
   // Register the caps in cycle T + C + 5 of a pass, C loops
@@ -83,7 +83,7 @@ module mrt_dpc_limit_formal_chk
 
     // Register each cycle's bounds for the cycle that shows its cap
     // The checks compare registered copies rather than using past values of
-    // names local to this loop, which the simulator's assertions mix up
+    // names local to this loop, which Verilator's assertions mix up
     // between iterations.
     logic            prev_live_q;
     logic            prev_cap_cycle_q;
@@ -138,13 +138,18 @@ module mrt_dpc_limit_formal_chk
 
     lim_cap_failsafe :
     assert property (prev_cap_cycle_q && prev_stale_q |-> cap_value_o[d] <= prev_failsafe_bound_q)
-    else $error("domain %0d cap %0d above its fail-safe cap and floor while stale", d,
-                cap_value_o[d]);
+    else
+      $error("domain %0d cap %0d above its fail-safe cap and floor while stale", d, cap_value_o[d]);
 
     lim_raise_limit :
     assert property (prev_live_q |-> cap_value_o[d] <= prev_rise_bound_q)
-    else $error("domain %0d cap rose from %0d to %0d, more than the raise step", d, prev_cap_q,
-                cap_value_o[d]);
+    else
+      $error(
+          "domain %0d cap rose from %0d to %0d, more than the raise step",
+          d,
+          prev_cap_q,
+          cap_value_o[d]
+      );
 
     lim_update_strobe :
     assert property (cap_update_o[d] == (prev_live_q && (cap_value_o[d] != prev_cap_q)))

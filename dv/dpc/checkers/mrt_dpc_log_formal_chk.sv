@@ -86,13 +86,13 @@ module mrt_dpc_log_formal_chk
   // The proof lets the followed request be any written one. Here it is the
   // last request written in a cycle in which the watch is free, the one with
   // the most entries ahead of it.
-  logic                  watch_armed_q;
-  logic [    CountW-1:0] watch_place_q;
-  dpc_log_entry_t        watch_entry_q;
-  logic                  watch_leaves;
-  logic                  watch_takes;
-  logic [    CountW-1:0] watch_place;
-  dpc_log_entry_t        watch_entry;
+  logic                        watch_armed_q;
+  logic           [CountW-1:0] watch_place_q;
+  dpc_log_entry_t              watch_entry_q;
+  logic                        watch_leaves;
+  logic                        watch_takes;
+  logic           [CountW-1:0] watch_place;
+  dpc_log_entry_t              watch_entry;
 
   always_comb begin
     watch_takes = 1'b0;
@@ -177,9 +177,10 @@ module mrt_dpc_log_formal_chk
   for (genvar source = 0; source < NumSources; source++) begin : g_source
     env_source_fields :
     assert property (all_log_req_i[source].valid |->
-                     (all_log_req_i[source].entry.cause == source_cause(source)) &&
-                     (all_log_req_i[source].entry.domain ==
-                      ((source == NumSources - 1) ? '0 : DomainIdxW'(source / SrcPerDomain))))
+                     (all_log_req_i[source].entry.cause == source_cause(
+        source
+    )) && (all_log_req_i[source].entry.domain ==
+           ((source == NumSources - 1) ? '0 : DomainIdxW'(source / SrcPerDomain))))
     else $error("request of source %0d breaks the cause or domain rule", source);
 
     if (!is_droop(source)) begin : g_plain

@@ -115,9 +115,7 @@ module mrt_dpc_throttle_formal_chk
   else $error("PROCHOT not asserted after a request");
 
   thr_prochot_min_time :
-  assert property (regs_thr_glb_i.enable && !prochot_any |=> !prochot_no == $past(
-      prochot_on_next
-  ))
+  assert property (regs_thr_glb_i.enable && !prochot_any |=> !prochot_no == $past(prochot_on_next))
   else $error("PROCHOT differs from its minimum time");
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
@@ -172,7 +170,7 @@ module mrt_dpc_throttle_formal_chk
 
     // Register each decision for the cycle that shows it
     // The checks compare registered copies rather than using past values of
-    // names local to this loop, which the simulator's assertions mix up
+    // names local to this loop, which Verilator's assertions mix up
     // between iterations.
     logic              prev_active_q;
     logic              prev_reach_q;
@@ -209,8 +207,13 @@ module mrt_dpc_throttle_formal_chk
 
     thr_never_below :
     assert property (prev_active_q |-> thr_level_o[d] >= prev_request_q)
-    else $error("domain %0d output %0d below the request %0d of the cycle before", d,
-                thr_level_o[d], prev_request_q);
+    else
+      $error(
+          "domain %0d output %0d below the request %0d of the cycle before",
+          d,
+          thr_level_o[d],
+          prev_request_q
+      );
 
     thr_rise_at_once :
     assert property (prev_active_q && prev_reach_q |-> thr_level_o[d] == prev_request_q)
