@@ -1,7 +1,7 @@
 # Limiter cap proofs, one domain
 #
-# The PI engine (u_pi) is cut at its outputs, which are then free in every
-# cycle, so the cap properties hold for any loop output.
+# The PI engine runs as it is, with limits, averages and gains free in every
+# cycle.
 #
 # check  cap floor, software maximum, fail-safe cap, raise limit, one change
 #        per pass and the update strobe, with lemmas, by k-induction at
@@ -31,8 +31,6 @@ smtbmc yices
 [script]
 check: read_slang -D MRT_DPC_LIM_LEMMAS mrt_dpc_pkg.sv mrt_dpc_limit_pi.sv mrt_dpc_limit.sv mrt_dpc_limit_props.sv --top mrt_dpc_limit_props
 reach: read_slang -D MRT_DPC_LIM_REACH mrt_dpc_pkg.sv mrt_dpc_limit_pi.sv mrt_dpc_limit.sv mrt_dpc_limit_props.sv --top mrt_dpc_limit_props
-hierarchy -top mrt_dpc_limit_props
-cutpoint mrt_dpc_limit*/u_pi
 prep -top mrt_dpc_limit_props
 
 [files]
