@@ -19,3 +19,9 @@
 `include "mrt_dpc_prochot_cover_bind.svh"
 `include "mrt_dpc_sense_cover_bind.svh"
 `include "mrt_dpc_throttle_cover_bind.svh"
+
+// Proof property binds
+`include "mrt_dpc_commit_formal_bind.svh"
+`include "mrt_dpc_limit_formal_bind.svh"
+`include "mrt_dpc_log_formal_bind.svh"
+`include "mrt_dpc_throttle_formal_bind.svh"
