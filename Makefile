@@ -78,6 +78,10 @@ help:
 	@echo "make pulse-gate one-cell pulse gate on every phase of the synthesized netlist"
 	@echo "make gate-test  top_coarse_600k and top_rand_init on the synthesized netlist"
 	@echo "make gate-reset the synthesized netlist leaves reset from unknown values"
+	@echo "make synth-dpc  synthesis of mrt_dpc_top (four domains) against the ASAP7 slow corner"
+	@echo "make pnr-dpc    place and route of the whole mrt_dpc_top, then equivalence of the routed netlist"
+	@echo "make gate-test-dpc  three mrt_dpc_sim tests on the synthesized DPC netlist"
+	@echo "make gate-reset-dpc the synthesized DPC netlist leaves reset from unknown values"
 
 # Lint
 
