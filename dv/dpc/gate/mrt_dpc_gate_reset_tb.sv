@@ -98,6 +98,7 @@ module mrt_dpc_gate_reset_tb;
   int errors = 0;
   int cycle = 0;
   logic droop_seen = 1'b0;
+  logic unknown_seen = 1'b0;
 
   always #(ClockPeriod / 2) clk_i = ~clk_i;
 
@@ -132,6 +133,7 @@ module mrt_dpc_gate_reset_tb;
       report_outputs($sformatf("%s, cycle %0d", phase, cycle));
       $error("dpc gate reset: an output is unknown in cycle %0d (%s)", cycle, phase);
       errors++;
+      unknown_seen = 1'b1;
     end
     if (thr_level_o[LevelBits-1:0] !== '0) droop_seen = 1'b1;
   endtask
@@ -231,8 +233,10 @@ module mrt_dpc_gate_reset_tb;
     // Run enabled, with a droop on domain 0
     $display("dpc gate reset: %0d cycles enabled, domain 0 droops to %0d codes from cycle %0d",
              ActiveCycles, DroopVolt, DroopStart);
-    while (cycle < ActiveCycles && errors == 0) step("enabled");
-    if (!droop_seen) begin
+    while (cycle < ActiveCycles && !unknown_seen) step("enabled");
+    if (unknown_seen) begin
+      $display("dpc gate reset: run stopped at the first unknown output");
+    end else if (!droop_seen) begin
       $error("dpc gate reset: the droop on domain 0 never raised its throttle level");
       errors++;
     end else begin
