@@ -159,6 +159,77 @@ pnr-equiv:
 	@tail -n 5 $(EQUIV_DIR)/run.log
 	@echo "pnr: routed netlist proved equal to the RTL"
 
+# Place and route of the droop and power controller, four domains, whole
+DPC_PNR_DIR := $(MRT_BUILD_ROOT)/pnr-dpc
+DPC_EQUIV_DIR := $(DPC_PNR_DIR)/equiv
+DPC_LAYOUT_CONFIG := $(CURDIR)/syn/dpc_config.mk
+DPC_ROUTED_NETLIST := $(DPC_PNR_DIR)/results/asap7/$(DPC_TOP)/base/6_final.v
+
+.PHONY: pnr-dpc pnr-dpc-equiv
+pnr-dpc: synth-dpc
+	@$(call need_tool,$(LAYPNR),pnr-dpc)
+	@$(call need_tool,$(EQCHECK),pnr-dpc)
+	@rm -rf $(DPC_PNR_DIR)
+	@mkdir -p $(DPC_PNR_DIR)
+	@echo "pnr-dpc: laypnr, $(DPC_TOP), ASAP7, slow and fast corners, $(JOBS) threads"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(DPC_LAYOUT_CONFIG) WORK_HOME=$(DPC_PNR_DIR) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	  SYNTH_NETLIST_FILES=$(DPC_SYNTH_DIR)/$(DPC_TOP).v NUM_CORES=$(JOBS) \
+	  > $(DPC_PNR_DIR).log 2>&1 \
+	  || { tail -n 60 $(DPC_PNR_DIR).log; echo "pnr-dpc: FAILED, see $(DPC_PNR_DIR).log"; exit 1; }; \
+	echo "pnr-dpc: layout took $$(( $$(date +%s) - start )) s"
+	@python3 $(LAYOUT_REPORT) --reports $(DPC_PNR_DIR)/reports/asap7/$(DPC_TOP)/base \
+	  --logs $(DPC_PNR_DIR)/logs/asap7/$(DPC_TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS)) \
+	  | sed 's/^pnr:/pnr-dpc:/'
+	@$(MAKE) --no-print-directory pnr-dpc-equiv
+
+# Equivalence of the routed DPC netlist and the RTL
+# eqcheck's control rule wants a partner of its own for every register that
+# drives a clear, and with free registers it finds none for the reset
+# synchronizer's output (exit 2, on the synthesized netlist as well). The rule
+# is off, so glitches that the netlist adds on clocks and clears go unchecked.
+# controls: plain still makes it check that the netlist's clock comes through
+# buffers alone and every clear from one input or synchronizer.
+pnr-dpc-equiv:
+	@$(call need_tool,$(GATESYN),pnr-dpc)
+	@$(call need_tool,$(EQCHECK),pnr-dpc)
+	@test -f $(DPC_ROUTED_NETLIST) || { echo "pnr-dpc: $(DPC_ROUTED_NETLIST) is missing"; exit 1; }
+	@test -d $(DPC_SYNTH_DIR)/stages || { echo "pnr-dpc: $(DPC_SYNTH_DIR)/stages is missing"; exit 1; }
+	@echo "pnr-dpc: equivalence of the routed netlist and the RTL"
+	@rm -rf $(DPC_EQUIV_DIR)
+	@mkdir -p $(DPC_EQUIV_DIR)/in
+	@$(GATESYN) ref --top $(DPC_TOP) $(addprefix -G ,$(PARAMS_dpc4)) --ignore-assertions \
+	  --findings $(DPC_EQUIV_DIR)/in/ref.found -o $(DPC_EQUIV_DIR)/in/ref.v -F $(DPC_RTL_LIST) \
+	  > $(DPC_EQUIV_DIR)/ref.log 2>&1 \
+	  || { cat $(DPC_EQUIV_DIR)/ref.log; echo "pnr-dpc: reference FAILED"; exit 1; }
+	@cp $(DPC_ROUTED_NETLIST) $(DPC_EQUIV_DIR)/in/routed.v
+	@cp -r $(DPC_SYNTH_DIR)/stages $(DPC_EQUIV_DIR)/in/stages
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(DPC_TOP)'"; \
+	  echo "verilog_design2_top: '$(DPC_TOP)'"; \
+	  echo "liberty_files: [$$(echo $(SLOW_LIBS) | sed 's/ /, /g')]"; \
+	  echo "ignored_cells: [$$(echo $(LAYOUT_ONLY_CELLS) | sed 's/ /, /g')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "control_rule: off"; \
+	  echo "controls: plain"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: 3600"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > $(DPC_EQUIV_DIR)/job.yaml
+	@cd $(DPC_EQUIV_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1 \
+	  || { tail -n 40 run.log; echo "pnr-dpc: equivalence FAILED (see $(DPC_EQUIV_DIR))"; exit 1; }
+	@tail -n 5 $(DPC_EQUIV_DIR)/run.log
+	@echo "pnr-dpc: routed netlist proved equal to the RTL"
+
 # Bound checkers in Poppy: the on-time unit tests, a top-level fault test and a
 # PHASE_EN take-out and return, each built through Poppy's Verilator interface
 # into a folder of its own
@@ -254,3 +325,65 @@ gate-reset: synth
 	  status=$$?; cat run.log; \
 	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' run.log; then \
 	    echo "gate-reset: FAILED"; exit 1; fi
+
+# Netlist simulation of the droop and power controller
+# mrt_dpc_sim is built by its own makefile on the netlist. The netlist has no
+# NumDomains parameter, which that makefile passes, so Poppy builds the DUT
+# library first and make is told (-o) to take it as it is.
+DPC_GATE_NETLIST ?= $(DPC_SYNTH_DIR)/$(DPC_TOP).v
+DPC_GATE_NETLIST_PATH = $(abspath $(DPC_GATE_NETLIST))
+DPC_GATE_DIR := $(MRT_BUILD_ROOT)/gate-dpc
+DPC_GATE_SIM_DIR := $(DPC_GATE_DIR)/sim
+DPC_GATE_OBJ_DIR := $(DPC_GATE_SIM_DIR)/dpc_sim/obj4
+DPC_GATE_TESTS := dpc_droop dpc_cap_120 dpc_rand_init_random
+
+.PHONY: gate-test-dpc gate-reset-dpc
+
+gate-test-dpc: synth-dpc
+	@$(call need_tool,$(POPPY),gate-test-dpc)
+	@test -f $(DPC_GATE_NETLIST_PATH) || { echo "gate-test-dpc: $(DPC_GATE_NETLIST_PATH) is missing"; exit 1; }
+	@test -f $(CELL_MODEL_DIR)/empty.v || { echo "gate-test-dpc: no ASAP7 cell models in $(CELL_MODEL_DIR)"; exit 1; }
+	@rm -rf $(DPC_GATE_SIM_DIR)
+	@mkdir -p $(DPC_GATE_OBJ_DIR)
+	@printf '%s\n' $(CELL_MODELS) $(DPC_GATE_NETLIST_PATH) > $(DPC_GATE_SIM_DIR)/netlist.f
+	@echo "gate-test-dpc: building the four-domain DUT on $(DPC_GATE_NETLIST_PATH)"
+	@cd $(DPC_GATE_SIM_DIR) && $(POPPY) verilate --cc --build -j $(JOBS) --top-module $(DPC_TOP) \
+	  --prefix Vdpc4 --x-assign unique --x-initial unique -Wno-fatal \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17" \
+	  -Mdir $(DPC_GATE_OBJ_DIR) -F $(DPC_GATE_SIM_DIR)/netlist.f > $(DPC_GATE_SIM_DIR)/verilate.log 2>&1 \
+	  || { tail -n 40 $(DPC_GATE_SIM_DIR)/verilate.log; echo "gate-test-dpc: DUT build FAILED"; exit 1; }
+	@echo "gate-test-dpc: building mrt_dpc_sim around it"
+	@cd $(DPC_GATE_SIM_DIR) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(CURDIR)/dv/dpc/sim/sim.mk \
+	  -o $(DPC_GATE_OBJ_DIR)/Vdpc4__ALL.a MRT_BUILD_ROOT=$(DPC_GATE_SIM_DIR) \
+	  RTL_LIST=$(DPC_GATE_SIM_DIR)/netlist.f VERILATOR="$(POPPY) verilate" DOMAIN_BUILDS=4 \
+	  CHECKERS=0 TRACE=0 JOBS=$(JOBS) > $(DPC_GATE_SIM_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(DPC_GATE_SIM_DIR)/build.log; echo "gate-test-dpc: build FAILED"; exit 1; }
+	@fail=0; for name in $(DPC_GATE_TESTS); do \
+	  command=$$(awk -F '\t' -v name=$$name \
+	    '$$1 == name { sub(/^timeout=[0-9]+ +/, "", $$2); print $$2 }' dv/dpc/tests/tests.txt); \
+	  [ -n "$$command" ] || { echo "gate-test-dpc: $$name is not in dv/dpc/tests/tests.txt"; exit 1; }; \
+	  echo "gate-test-dpc: $$name: $$command"; \
+	  log=$(DPC_GATE_SIM_DIR)/$$name.log; \
+	  status=0; MRT_BUILD_ROOT=$(DPC_GATE_SIM_DIR) bash -c "$$command" > $$log 2>&1 || status=$$?; \
+	  grep -E '^(FAIL|Summary)' $$log || true; \
+	  if [ $$status -eq 0 ] && grep -qx 'TEST PASSED' $$log; then \
+	    echo "gate-test-dpc: $$name passes on the netlist"; \
+	  else echo "gate-test-dpc: $$name on the netlist FAILED"; fail=1; fi; \
+	done; \
+	[ $$fail -eq 0 ] || { echo "gate-test-dpc: FAILED"; exit 1; }
+
+# Four-state run from unknown values, cell timing off
+gate-reset-dpc: synth-dpc
+	@$(call need_tool,$(POPPY),gate-reset-dpc)
+	@test -f $(DPC_GATE_NETLIST_PATH) || { echo "gate-reset-dpc: $(DPC_GATE_NETLIST_PATH) is missing"; exit 1; }
+	@test -f $(CELL_MODEL_DIR)/empty.v || { echo "gate-reset-dpc: no ASAP7 cell models in $(CELL_MODEL_DIR)"; exit 1; }
+	@rm -rf $(DPC_GATE_DIR)/reset
+	@mkdir -p $(DPC_GATE_DIR)/reset
+	@echo "gate-reset-dpc: $(DPC_GATE_NETLIST_PATH) from unknown values"
+	@cd $(DPC_GATE_DIR)/reset; status=0; \
+	  $(POPPY) sim -nospecify $(CELL_MODELS) $(DPC_GATE_NETLIST_PATH) \
+	  $(CURDIR)/dv/dpc/gate/mrt_dpc_gate_reset_tb.sv --top mrt_dpc_gate_reset_tb --seed 1 \
+	  > run.log 2>&1 || status=$$?; \
+	  cat run.log; \
+	  if [ $$status -ne 0 ] || ! grep -qx 'TEST PASSED' run.log; then \
+	    echo "gate-reset-dpc: FAILED"; exit 1; fi
