@@ -82,6 +82,17 @@ build_base() {
   ) 9> "$work/base.lock"
 }
 
+# Build the droop and power controller's reference model once
+# It reads no RTL, so every mutant of that block takes a copy with its
+# timestamps instead of compiling it again.
+build_dpc_model() {
+  local shared=$work/dpc_model_base
+  (
+    flock 9
+    MRT_BUILD_ROOT="$shared" make -s -f "$root/dv/dpc/model/Makefile" > "$work/dpc_model_base.log" 2>&1
+  ) 9> "$work/dpc_model_base.lock"
+}
+
 # Run one mutant and write its verdict
 run_one() {
   local id=$1 row unit file line test_name dir
@@ -108,7 +119,11 @@ run_one() {
         *_d1 | *_one_domain) domain_env=(DOMAIN_BUILDS=1) ;;
         *) domain_env=(DOMAIN_BUILDS=4) ;;
       esac
-      domain_env+=("VL_OPT=OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1") ;;
+      domain_env+=("VL_OPT=OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+      if build_dpc_model; then
+        mkdir -p "$dir/build"
+        cp -a "$work/dpc_model_base/dpc_model" "$dir/build/dpc_model"
+      fi ;;
   esac
   env MRT_RTL_ROOT="$dir/rtl" MRT_BUILD_ROOT="$dir/build" "${sim_env[@]}" "${domain_env[@]}" \
     python3 "$root/dv/run_tests.py" --jobs 1 --needed-builds --only "$test_name" \
