@@ -49,6 +49,9 @@ package mrt_reg_pkg;
   localparam logic [RegAddrW-1:0] AddrIsnsCal0 = 12'h0A0;
   localparam logic [RegAddrW-1:0] AddrShareCfg = 12'h0C0;
 
+  // Limits group, valley current limit
+  localparam logic [RegAddrW-1:0] AddrIlimCfg = 12'h0C4;
+
   // Calibration
   localparam logic [RegAddrW-1:0] AddrCalCtrl = 12'h100;
   localparam logic [RegAddrW-1:0] AddrCalStatus = 12'h104;
