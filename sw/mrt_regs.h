@@ -60,6 +60,9 @@
 #define MRT_STATUS_HICCUP_COUNT_SHIFT            8u
 #define MRT_STATUS_HICCUP_COUNT_WIDTH            4u
 #define MRT_STATUS_HICCUP_COUNT_MASK             0x00000F00u
+#define MRT_STATUS_BOOST_ARMED_SHIFT             12u
+#define MRT_STATUS_BOOST_ARMED_WIDTH             1u
+#define MRT_STATUS_BOOST_ARMED_MASK              0x00001000u
 
 /* IRQ_STATUS, write 1 to clear */
 #define MRT_IRQ_STATUS_OFFSET                    0x00Cu
@@ -435,6 +438,17 @@
 #define MRT_SHARE_CFG_FILTER_SHIFT               16u
 #define MRT_SHARE_CFG_FILTER_WIDTH               4u
 #define MRT_SHARE_CFG_FILTER_MASK                0x000F0000u
+
+/* ILIM_CFG, read-write */
+#define MRT_ILIM_CFG_OFFSET                      0x0C4u
+#define MRT_ILIM_CFG_RESET                       0x800000FAu
+#define MRT_ILIM_CFG_RW_MASK                     0x80000FFFu
+#define MRT_ILIM_CFG_LIMIT_SHIFT                 0u
+#define MRT_ILIM_CFG_LIMIT_WIDTH                 12u
+#define MRT_ILIM_CFG_LIMIT_MASK                  0x00000FFFu
+#define MRT_ILIM_CFG_EN_SHIFT                    31u
+#define MRT_ILIM_CFG_EN_WIDTH                    1u
+#define MRT_ILIM_CFG_EN_MASK                     0x80000000u
 
 /* CAL_CTRL, mixed access */
 #define MRT_CAL_CTRL_OFFSET                      0x100u

@@ -288,6 +288,10 @@ module mrt_regs
         limit_regs_q.shed_dwell <=
             reg_merge(limit_regs_q.shed_dwell, apb_regs_wdata, apb_regs_lanes, ShedDwellFields);
       end
+      if (regs_write[REG_ILIM_CFG]) begin
+        limit_regs_q.ilim_cfg <=
+            reg_merge(limit_regs_q.ilim_cfg, apb_regs_wdata, apb_regs_lanes, IlimCfgFields);
+      end
     end
   end
 

@@ -45,6 +45,7 @@ package mrt_regs_layout_pkg;
     REG_SHED_DWELL,
     REG_ISNS_CAL,
     REG_SHARE_CFG,
+    REG_ILIM_CFG,
     REG_CAL_CTRL,
     REG_CAL_STATUS,
     REG_CAL_RESULT,
@@ -94,7 +95,8 @@ package mrt_regs_layout_pkg;
   } reg_ctrl_t;
 
   typedef struct packed {
-    logic [19:0]            reserved;
+    logic [18:0]            reserved;
+    logic                   boost_armed;
     logic [FaultCountW-1:0] hiccup_count;
     logic                   cal_done;
     logic                   alert;
@@ -280,6 +282,12 @@ package mrt_regs_layout_pkg;
     logic [PhaseIdxW:0] min_phases;
     logic [UsW-1:0]     dwell_us;
   } reg_shed_dwell_t;
+
+  typedef struct packed {
+    logic                 en;
+    logic [RegW-CurW-2:0] reserved_30_12;
+    logic [CurW-1:0]      limit;
+  } reg_ilim_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Current-sense group
@@ -469,6 +477,7 @@ package mrt_regs_layout_pkg;
     reg_hiccup_cfg_t   hiccup_cfg;
     reg_shed_cfg_t     shed_cfg;
     reg_shed_dwell_t   shed_dwell;
+    reg_ilim_cfg_t     ilim_cfg;
   } limit_regs_t;
 
   typedef struct packed {
@@ -551,6 +560,7 @@ package mrt_regs_layout_pkg;
       dwell_us: '1,
       default: '0
   };
+  localparam reg_ilim_cfg_t IlimCfgFields = '{en: 1'b1, limit: '1, default: '0};
   localparam reg_isns_cal_t IsnsCalFields = '{gain: '1, offset: '1, default: '0};
   localparam reg_share_cfg_t ShareCfgFields = '{filter: '1, clamp: '1, gain: '1, default: '0};
   localparam reg_cal_ctrl_t CalCtrlFields = '{phases: '1, default: '0};
@@ -669,6 +679,7 @@ package mrt_regs_layout_pkg;
       dwell_us: UsW'(50),
       default: '0
   };
+  localparam reg_ilim_cfg_t IlimCfgReset = '{en: 1'b1, limit: CurW'(250), default: '0};
   localparam limit_regs_t LimitRegsReset = '{
       ov_cfg: OvCfgReset,
       uv_cfg: UvCfgReset,
@@ -677,7 +688,8 @@ package mrt_regs_layout_pkg;
       ot_cfg: OtCfgReset,
       hiccup_cfg: HiccupCfgReset,
       shed_cfg: ShedCfgReset,
-      shed_dwell: ShedDwellReset
+      shed_dwell: ShedDwellReset,
+      ilim_cfg: IlimCfgReset
   };
 
   localparam reg_isns_cal_t IsnsCalReset = '{
@@ -775,6 +787,7 @@ package mrt_regs_layout_pkg;
       AddrShedCfg: sel.id = REG_SHED_CFG;
       AddrShedDwell: sel.id = REG_SHED_DWELL;
       AddrShareCfg: sel.id = REG_SHARE_CFG;
+      AddrIlimCfg: sel.id = REG_ILIM_CFG;
       AddrCalCtrl: sel.id = REG_CAL_CTRL;
       AddrCalStatus: sel.id = REG_CAL_STATUS;
       AddrCalResult: sel.id = REG_CAL_RESULT;
@@ -920,8 +933,8 @@ package mrt_regs_layout_pkg;
     cfg.shed_dwell_us = regs.shed_dwell.dwell_us;
     cfg.min_phases = regs.shed_dwell.min_phases;
     cfg.shed_en = regs.shed_dwell.en;
-    cfg.ilim_limit = '0;
-    cfg.ilim_en = 1'b0;
+    cfg.ilim_limit = regs.ilim_cfg.limit;
+    cfg.ilim_en = regs.ilim_cfg.en;
     return cfg;
   endfunction
 

@@ -64,6 +64,7 @@ module mrt_regs_read
     status_word.alert          = fault_status_i.alert;
     status_word.cal_done       = cal_status_i.all_done;
     status_word.hiccup_count   = fault_status_i.hiccup_count;
+    status_word.boost_armed    = vloop_seq_i.boost_armed;
 
     ref_status_word            = '0;
     ref_status_word.code       = ref_out_i.code;
@@ -184,6 +185,7 @@ module mrt_regs_read
       REG_HICCUP_CFG: regs_apb_rdata_o = limit_regs_i.hiccup_cfg;
       REG_SHED_CFG: regs_apb_rdata_o = limit_regs_i.shed_cfg;
       REG_SHED_DWELL: regs_apb_rdata_o = limit_regs_i.shed_dwell;
+      REG_ILIM_CFG: regs_apb_rdata_o = limit_regs_i.ilim_cfg;
       REG_ISNS_CAL: regs_apb_rdata_o = isense_regs_i.isns_cal[apb_regs_sel_i.index[PhaseIdxW-1:0]];
       REG_SHARE_CFG: regs_apb_rdata_o = isense_regs_i.share_cfg;
       REG_CAL_CTRL: regs_apb_rdata_o = cal_ctrl_i;
@@ -218,6 +220,7 @@ module mrt_regs_read
   assign unused_inputs = ^{
       ref_out_i.us_tick,
       vloop_seq_i.trigger,
+      vloop_seq_i.shed_cancel,
       seq_out_i.start,
       seq_out_i.shed,
       seq_out_i.add,
