@@ -45,6 +45,7 @@ module mrt_isense
 
   // Filters and sharing
   logic         [   NumPhases-1:0]            filt_oc_phase_now;
+  logic         [   NumPhases-1:0]            filt_ilim_phase_now;
   logic         [   NumPhases-1:0]            filt_oc_phase;
   logic                                       filt_oc_total;
   logic         [   NumPhases-1:0][ CurW-1:0] filt_current;
@@ -120,7 +121,7 @@ module mrt_isense
       .mul_tag_o    (mul_product_tag)
   );
 
-  // Corrected samples, filters, totals and overcurrent
+  // Corrected samples, filters, totals, overcurrent and valley limit
   mrt_isense_filter u_filter (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -132,8 +133,11 @@ module mrt_isense
       .oc_phase_count_i  (limit_cfg_i.oc_phase_count),
       .oc_total_limit_i  (limit_cfg_i.oc_total_limit),
       .oc_total_count_i  (limit_cfg_i.oc_total_count),
+      .ilim_limit_i      (limit_cfg_i.ilim_limit),
+      .ilim_en_i         (limit_cfg_i.ilim_en),
       .peak_clear_i      (cmd_i.peak_clear),
       .oc_phase_now_o    (filt_oc_phase_now),
+      .ilim_phase_now_o  (filt_ilim_phase_now),
       .oc_phase_o        (filt_oc_phase),
       .oc_total_o        (filt_oc_total),
       .filt_current_o    (filt_current),
@@ -180,7 +184,7 @@ module mrt_isense
     isense_out_o.total_filtered  = filt_total;
     isense_out_o.total_valid     = filt_total_valid;
     isense_out_o.oc_phase_now    = filt_oc_phase_now;
-    isense_out_o.ilim_phase_now  = '0;
+    isense_out_o.ilim_phase_now  = filt_ilim_phase_now;
     isense_out_o.oc_phase        = filt_oc_phase;
     isense_out_o.oc_total        = filt_oc_total;
     isense_out_o.ot              = temp_ot;

@@ -18,10 +18,13 @@ module mrt_isense_filter
     input logic [          3:0] oc_phase_count_i,
     input logic [     TotW-1:0] oc_total_limit_i,
     input logic [          3:0] oc_total_count_i,
+    input logic [     CurW-1:0] ilim_limit_i,
+    input logic                 ilim_en_i,
     input logic                 peak_clear_i,
 
-    // Overcurrent
+    // Overcurrent and valley limit
     output logic [NumPhases-1:0] oc_phase_now_o,
+    output logic [NumPhases-1:0] ilim_phase_now_o,
     output logic [NumPhases-1:0] oc_phase_o,
     output logic                 oc_total_o,
 
@@ -41,6 +44,8 @@ module mrt_isense_filter
   logic                                       corr_over;
   logic signed [FiltDeltaW-1:0]               corr_delta_d;
   logic        [ NumPhases-1:0]               oc_now_q3;
+  logic                                       corr_ilim;
+  logic        [ NumPhases-1:0]               ilim_now_q3;
   logic        [ NumPhases-1:0][OcCountW-1:0] oc_count_q3;
   logic        [ NumPhases-1:0]               oc_phase_q3;
   logic        [  OcCountW-1:0]               oc_count_d;
@@ -98,6 +103,25 @@ module mrt_isense_filter
           oc_now_q3[phase]   <= corr_over;
           oc_count_q3[phase] <= oc_count_d;
           oc_phase_q3[phase] <= count_reached(oc_count_d, oc_phase_count_i);
+        end
+      end
+    end
+  end
+
+  // Flag a phase over its valley limit
+  assign corr_ilim = ilim_en_i && ($signed(
+      {corr_value[CurW-1], corr_value}
+  ) > $signed(
+      {1'b0, ilim_limit_i}
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ilim_now_q3 <= '0;
+    end else begin
+      for (int unsigned phase = 0; phase < NumPhases; phase++) begin
+        if (corr_hit && mul_tag_i.phase == PhaseIdxW'(phase)) begin
+          ilim_now_q3[phase] <= corr_ilim;
         end
       end
     end
@@ -239,6 +263,7 @@ module mrt_isense_filter
   end
 
   assign oc_phase_now_o = oc_now_q3;
+  assign ilim_phase_now_o = ilim_now_q3;
   assign oc_phase_o = oc_phase_q3;
   assign oc_total_o = oc_total_q4;
   assign filt_current_o = filt_current;
