@@ -153,6 +153,7 @@ module mrt_phase_seq
         .min_phases_i    (limit_cfg_i.min_phases),
         .us_tick_i       (ref_out_i.us_tick),
         .boost_i         (vloop_seq_i.boost),
+        .shed_cancel_i   (vloop_seq_i.shed_cancel),
         .running_i       (rail_running),
         .phase_en_i      (timing_cfg_i.phase_en),
         .takeout_in_i    (takeout_in),
@@ -173,6 +174,7 @@ module mrt_phase_seq
         limit_cfg_i.shed_dwell_us,
         limit_cfg_i.min_phases,
         ref_out_i.us_tick,
+        vloop_seq_i.shed_cancel,
         isense_out_i.total_filtered,
         takeout_in,
         settled
@@ -204,7 +206,7 @@ module mrt_phase_seq
   // Line readiness gates only a return to rotation, inside the take-out
   // states, so a coarse-only line retrying in the background still switches.
   assign eligible_d = {NumPhases{rail_running}} & in_next & ~isense_out_i.oc_phase_now &
-                      off_time_met;
+                      ~isense_out_i.ilim_phase_now & off_time_met;
 
   // Pick in rotation order from the registered eligibility
   phase_mask_t  pickable;
@@ -327,9 +329,12 @@ module mrt_phase_seq
       limit_cfg_i.ot_response,
       limit_cfg_i.hiccup_wait_us,
       limit_cfg_i.hiccup_max,
+      limit_cfg_i.ilim_limit,
+      limit_cfg_i.ilim_en,
       ref_out_i.code,
       ref_out_i.ramping,
       ref_out_i.ss_done,
+      vloop_seq_i.boost_armed,
       ontime_out_i.on,
       ontime_out_i.bad_missing,
       ontime_out_i.bad_early,

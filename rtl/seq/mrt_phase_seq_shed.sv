@@ -12,6 +12,7 @@ module mrt_phase_seq_shed
     input  logic [  PhaseIdxW:0] min_phases_i,
     input  logic                 us_tick_i,
     input  logic                 boost_i,
+    input  logic                 shed_cancel_i,
     input  logic                 running_i,
     input  logic [NumPhases-1:0] phase_en_i,
     input  logic [NumPhases-1:0] takeout_in_i,
@@ -109,6 +110,7 @@ module mrt_phase_seq_shed
   logic compare_fresh;
   logic change_idle;
   logic restore_all;
+  logic clear_marks;
   logic shed_armed;
   logic shed_go;
   logic add_go;
@@ -116,7 +118,8 @@ module mrt_phase_seq_shed
   assign compare_fresh = limit_count_q2 == active_count_i;
   assign change_idle = &settled_i;
   assign restore_all = ~shed_en_i | ~running_i;
-  assign shed_armed = ~restore_all & ~boost_i & change_idle & compare_fresh & total_below_q2;
+  assign clear_marks = restore_all | boost_i | shed_cancel_i;
+  assign shed_armed = ~clear_marks & change_idle & compare_fresh & total_below_q2;
   assign shed_go = shed_armed & (dwell_q >= dwell_us_i) & (active_count_i > min_phases_i);
   assign add_go = ~restore_all & change_idle & compare_fresh & total_above_q2;
 
@@ -139,9 +142,10 @@ module mrt_phase_seq_shed
   end
 
   // Mark a phase for shedding, and clear the mark to add it back
-  // Boost, a cleared SHED_DWELL.EN or a stopped rail clears every mark.
+  // Boost, a sample above the boost threshold, a cleared SHED_DWELL.EN or a
+  // stopped rail clears every mark.
   always_comb begin
-    if (restore_all || boost_i) begin
+    if (clear_marks) begin
       shed_mark_d = '0;
     end else begin
       shed_mark_d = (shed_mark_q | shed_pick) & ~add_pick;
