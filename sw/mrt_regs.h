@@ -37,7 +37,7 @@
 
 /* STATUS, read-only */
 #define MRT_STATUS_OFFSET                        0x008u
-#define MRT_STATUS_RESET                         0x00000000u
+#define MRT_STATUS_RESET                         0x00001000u
 #define MRT_STATUS_RW_MASK                       0x00000000u
 #define MRT_STATUS_RAIL_STATE_SHIFT              0u
 #define MRT_STATUS_RAIL_STATE_WIDTH              3u
