@@ -13,6 +13,7 @@ module mrt_seq_chk
     input vloop_seq_t                  vloop_seq_i,
     input ontime_out_t                 ontime_out_i,
     input fault_ctrl_t                 fault_ctrl_i,
+    input isense_out_t                 isense_out_i,
     input logic                        timing_safe_i,
     input seq_out_t                    seq_out_i,
     input logic        [NumPhases-1:0] ps_en_i,
@@ -94,6 +95,8 @@ module mrt_seq_chk
   logic     [NumPhases-1:0] ps_en_past;
   logic     [NumPhases-1:0] fine_past;
   logic     [NumPhases-1:0] ready_past;
+  logic     [NumPhases-1:0] held_past;
+  logic     [NumPhases-1:0] held_past2;
   takeout_e [NumPhases-1:0] takeout_past;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,6 +115,8 @@ module mrt_seq_chk
       ps_en_past       <= '0;
       fine_past        <= '0;
       ready_past       <= '0;
+      held_past        <= '0;
+      held_past2       <= '0;
       for (int p = 0; p < NumPhases; p++) begin
         takeout_past[p] <= TAKEOUT_IN;
       end
@@ -130,6 +135,8 @@ module mrt_seq_chk
       ps_en_past       <= ps_en_i;
       fine_past        <= fault_ctrl_i.fine_mode;
       ready_past       <= cal_ready_i.ready;
+      held_past        <= isense_out_i.oc_phase_now | isense_out_i.ilim_phase_now;
+      held_past2       <= held_past;
       takeout_past     <= seq_out_i.takeout;
     end
   end
@@ -225,6 +232,14 @@ module mrt_seq_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
         seq_out_i.start[p] |-> idle_active_past[p])
     else $error("start on phase %0d while inactive, busy or just started", p);
+
+    // Start no phase picked in the cycle after its overcurrent or valley flag
+    // The strobe at edge n+1 comes from the pick in cycle n, which may only
+    // use flags that were low in cycle n-1.
+    a_start_not_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
+        seq_out_i.start[p] |-> !held_past2[p])
+    else $error("start on phase %0d picked after its overcurrent or valley flag", p);
 
     // Respect the minimum off-time after pulse-done
     a_min_off :

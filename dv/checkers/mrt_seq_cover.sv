@@ -12,6 +12,7 @@ module mrt_seq_cover
     input isense_out_t                               isense_out_i,
     input seq_out_t                                  seq_out_i,
     input logic                                      boost_i,
+    input logic                                      shed_cancel_i,
     input logic                                      running_i,
     input logic                                      request_i,
     input logic        [NumPhases-1:0]               shed_mark_i,
@@ -88,6 +89,26 @@ module mrt_seq_cover
   assign passed_over = request_i && !boost_i && (|start_next_i) &&
                        wanted_i[rotation_base_i] && !pickable_i[rotation_base_i];
 
+  // Keep the limit flags that the eligibility of this cycle was formed from
+  phase_mask_t oc_now_q;
+  phase_mask_t ilim_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oc_now_q   <= '0;
+      ilim_now_q <= '0;
+    end else begin
+      oc_now_q   <= isense_out_i.oc_phase_now;
+      ilim_now_q <= isense_out_i.ilim_phase_now;
+    end
+  end
+
+  // Find a request passed over a phase held by its valley flag alone
+  logic passed_by_valley;
+
+  assign passed_by_valley = passed_over && ilim_now_q[rotation_base_i] &&
+                            !oc_now_q[rotation_base_i];
+
   // Take-out states
   takeout_in : cover property (@(posedge clk_i) disable iff (!rst_ni) state_seen[TAKEOUT_IN]);
   takeout_drain : cover property (@(posedge clk_i) disable iff (!rst_ni) state_seen[TAKEOUT_DRAIN]);
@@ -108,11 +129,13 @@ module mrt_seq_cover
   // Shedding
   phase_shed : cover property (@(posedge clk_i) disable iff (!rst_ni) |(seq_out_i.shed & shed_mark_i));
   phase_added : cover property (@(posedge clk_i) disable iff (!rst_ni) |(seq_out_i.add & left_by_shed_q));
+  shed_cancel_clears : cover property (@(posedge clk_i) disable iff (!rst_ni) shed_cancel_i && !boost_i && (|shed_mark_i));
 
   // Trigger service
   min_off_holds_start : cover property (@(posedge clk_i) disable iff (!rst_ni) request_i && (|off_held) && !(|start_next_i));
   request_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over);
   pending_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_over && seq_out_i.pending);
+  valley_passes_phase : cover property (@(posedge clk_i) disable iff (!rst_ni) passed_by_valley);
 
   // Boost
   boost_flag_blocks_pick : cover property (@(posedge clk_i) disable iff (!rst_ni) boost_i && (|(pickable_i & ~boost_flag_i)));

@@ -8,6 +8,7 @@ bind mrt_phase_seq mrt_seq_cover u_seq_cover (
     .isense_out_i   (isense_out_i),
     .seq_out_i      (seq_out_o),
     .boost_i        (vloop_seq_i.boost),
+    .shed_cancel_i  (vloop_seq_i.shed_cancel),
     .running_i      (rail_running),
     .request_i      (request),
     .shed_mark_i    (shed_mark),

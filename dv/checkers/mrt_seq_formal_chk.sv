@@ -61,7 +61,7 @@ module mrt_seq_formal_chk
       .boost_i     (vloop_seq_i.boost),
       .takeout_i   (seq_out_i.takeout),
       .wanted_i    (wanted_i),
-      .over_limit_i(isense_out_i.oc_phase_now),
+      .over_limit_i(isense_out_i.oc_phase_now | isense_out_i.ilim_phase_now),
       .busy_i      (busy),
       .done_i      (ontime_out_i.done),
       .min_off_i   (timing_cfg_i.min_off),

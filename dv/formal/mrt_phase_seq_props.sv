@@ -136,7 +136,7 @@ module mrt_phase_seq_props
       .boost_i     (vloop_seq_i.boost),
       .takeout_i   (seq_out.takeout),
       .wanted_i    (wanted),
-      .over_limit_i(isense_out_i.oc_phase_now),
+      .over_limit_i(isense_out_i.oc_phase_now | isense_out_i.ilim_phase_now),
       .busy_i      (busy),
       .done_i      (done),
       .min_off_i   (timing_cfg_i.min_off),
