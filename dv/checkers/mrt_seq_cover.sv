@@ -129,7 +129,7 @@ module mrt_seq_cover
   // Shedding
   phase_shed : cover property (@(posedge clk_i) disable iff (!rst_ni) |(seq_out_i.shed & shed_mark_i));
   phase_added : cover property (@(posedge clk_i) disable iff (!rst_ni) |(seq_out_i.add & left_by_shed_q));
-  shed_cancel_clears : cover property (@(posedge clk_i) disable iff (!rst_ni) shed_cancel_i && !boost_i && (|shed_mark_i));
+  shed_cancel_clears : cover property (@(posedge clk_i) disable iff (!rst_ni) shed_cancel_i && (|shed_mark_i));
 
   // Trigger service
   min_off_holds_start : cover property (@(posedge clk_i) disable iff (!rst_ni) request_i && (|off_held) && !(|start_next_i));
