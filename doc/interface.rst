@@ -276,7 +276,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RO
      - RAIL_STATE (2:0), PGOOD (3), COMMIT_PENDING (4), BOOST (5), ALERT (6),
        CAL_DONE (7), HICCUP_COUNT (11:8), BOOST_ARMED (12)
-     - 0
+     - 0, BOOST_ARMED 1
      -
    * - 0x00C
      - IRQ_STATUS
@@ -583,6 +583,12 @@ release of the design, 1.0 for this one. Response codes are 0 latch, 1
 shutdown, 2 hiccup and 3 log only. Rail states are 0 OFF, 1 CALIBRATE, 2
 SOFTSTART, 3 REGULATE, 4 FAULT_OFF, 5 HICCUP_WAIT and 6 LATCHED. The C header
 ``sw/mrt_regs.h`` holds the same map.
+
+STATUS.BOOST and STATUS.BOOST_ARMED show the voltage loop's boost and arming
+state as registered at edge E0+1 of each sample (see Voltage loop, Boost).
+BOOST_ARMED is 1 after reset, because boost is armed from reset, and it
+changes in every rail state. ILIM_CFG sets the valley current limit (see
+Current sense). LIMIT is unsigned in 0.1 A, and EN at 0 turns the limit off.
 
 Reference and rail sequencing
 -----------------------------
@@ -993,7 +999,8 @@ every shed phase whose PHASE_EN bit is set returns. An error sample
 registered at edge E0 with e > BOOST_CFG.ON while the rail is in REGULATE
 does the same at edge E0+2, whether or not boost is enabled or armed, and
 restarts the dwell, so a load step brings every shed phase back even when
-boost cannot set.
+boost cannot set. A clear of the marks overrides a shed or an add decided in
+the same cycle.
 
 Without ``ENABLE_SHEDDING`` no phase is ever marked, and a phase is wanted
 exactly when its PHASE_EN bit is set. PHASE_EN takes phases out and back
@@ -1523,13 +1530,26 @@ correction. For a set accepted in cycle v, the overcurrent flags of phase p
 register at edge v+4+p, the total overcurrent at v+12, the total at v+13 and
 the balance correction of phase p at v+21+p.
 
-A phase is over its valley limit while ILIM_CFG.EN is 1 and its corrected
-sample exceeds ILIM_CFG.LIMIT. The flag registers at the same edge as the
-phase's overcurrent flag and holds only the phase's next start (see Phase
-sequencer), so the request passes to a phase whose current has fallen. It
-raises no cause and takes no response. With LIMIT below OC_PHASE_CFG.LIMIT by
-more than a phase's ripple, a load step is served by more phases instead of
-driving one into the overcurrent response.
+A phase is over its valley limit when ILIM_CFG.EN is 1 and its corrected
+sample I(p), signed, is greater than ILIM_CFG.LIMIT. The valley flag of phase
+p is registered at edge v+4+p, the edge of its overcurrent flag, and holds
+until the phase's next set, so a change of LIMIT or EN acts on each phase at
+its next flag. A phase whose flag is high is not pickable in the next cycle
+(see Phase sequencer), so its next start waits and the request passes to
+another phase. The flag raises no cause and takes no response.
+
+In steady operation a phase is picked near the bottom of its ripple, so the
+flag acts on a current close to the valley, and the peak of the pulse that
+follows is at most LIMIT plus the rise of one pulse. Under boost, or when a
+request comes early, the flag holds a phase whose current is still high from
+its last pulse. LIMIT should therefore lie below OC_PHASE_CFG.LIMIT by about
+one pulse's rise at the lowest switching frequency and highest output voltage
+in use. For example, with 150 nH per phase, 12 V in, 0.8 V out and 300 kHz a
+pulse adds about 16.6 A, so the reset values (25.0 A and 40.0 A) allow a peak
+of about 41.6 A. That peak stays above 40.0 A for about 0.3 us, less than the
+eight consecutive sets that OC_PHASE_CFG.COUNT requires at its reset value
+with sets 80 ns apart. If you lower COUNT or run a larger ripple, you must
+lower LIMIT to match.
 
 A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
 which makes it not pickable from the next cycle. After max(COUNT, 1)
