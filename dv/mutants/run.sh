@@ -46,10 +46,16 @@ apply_change() {
 
   now=$(sed -n "${line}p" "$dir/rtl/$file" 2> /dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [ "$now" != "$old" ]; then
-    matches=$(OLD=$old awk '{ t = $0; sub(/^[[:space:]]*/, "", t); sub(/[[:space:]]*$/, "", t) } t == ENVIRON["OLD"] { print NR }' \
-      "$dir/rtl/$file" 2> /dev/null || true)
-    [ "$(printf '%s\n' "$matches" | grep -c .)" -eq 1 ] || return 1
-    line=$matches
+    # Take the match nearest the drawn line, since a text that occurs twice
+    # (two reset values alike) moves by the same lines as the code around it
+    matches=$(OLD=$old awk -v drawn="$line" '{ t = $0; sub(/^[[:space:]]*/, "", t); sub(/[[:space:]]*$/, "", t) }
+      t == ENVIRON["OLD"] { d = NR - drawn; if (d < 0) d = -d; print d, NR }' "$dir/rtl/$file" 2> /dev/null | sort -n -k1,1 || true)
+    [ -n "$matches" ] || return 1
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -gt 1 ] &&
+      [ "$(printf '%s\n' "$matches" | sed -n 1p | cut -d' ' -f1)" = "$(printf '%s\n' "$matches" | sed -n 2p | cut -d' ' -f1)" ]; then
+      return 1
+    fi
+    line=$(printf '%s\n' "$matches" | sed -n 1p | cut -d' ' -f2)
   fi
 
   # Keep the indentation
