@@ -19,7 +19,9 @@ the boost pick. A later review of R20 to R22, given only the requirements,
 the plan and the specification, found R23 to R30 in the retry and replica
 tracking rules and no fault in R22. A review of release 1.0 found R31 to R35
 in the calibration and recovery rules, whose fix of R33 settles R30, and R36
-to R40 in boost and in the cause-log test. The table below gives each
+to R40 in boost and in the cause-log test. A review of the fixes of that
+release found R41 to R43 in boost and in the protection responses, and gave
+R40 its fix. The table below gives each
 failing case, its severity, the fix and the test or run that covers it. A
 case whose test is not written yet says so.
 
@@ -465,16 +467,70 @@ case whose test is not written yet says so.
        microsecond before the step and at the step or later.
      - ``top_log_wrap``
    * - R40
-     - At 300 kHz with three phases shed and a 20 A to 140 A step 17 us
-       after power good, boost with ON from 10 mV to 40 mV ends in a phase
-       overcurrent hiccup. A phase that had its boost start is started
-       again by requests as soon as its off-time allows, and with the
-       current share not yet settled one phase reaches 44.6 A against the
-       40 A limit. Release 1.0 does the same. The same step 137 us after
-       power good, with two phases shed, passes (``top_boost_step_shed``).
+     - At 300 kHz with three phases shed (SHED_DWELL.DWELL_US at 0,
+       REF_CFG.SS_STEP at 20) and a 20 A to 140 A step 17 us after power
+       good, boost with ON at 10 mV ends in a phase overcurrent hiccup. A
+       phase that had its boost start is started again by requests as soon
+       as its off-time allows, and one phase reaches 44.6 A against the
+       40 A limit. The rail is back within 1 % only 286.5 us after the step.
      - medium
-     - None here.
-     - None, listed in the known issues
+     - A per-phase valley limit (ILIM_CFG, reset 25.0 A, enabled) holds a
+       phase's next start while its corrected current sample is above the
+       limit, and the request passes to another phase. An error sample above
+       BOOST_CFG.ON in REGULATE clears every shed mark, whether boost is
+       enabled or armed, so a step brings the shed phases back even when
+       boost cannot set.
+     - ``top_boost_r40_on10`` to ``top_boost_r40_on40`` (no protection
+       cause, within 1 % from 20 us after the step to the end of the run),
+       the sequencer's ``a_start_not_held`` assertion, and the
+       ``valley_passes_phase`` and ``shed_cancel_clears`` cover points
+   * - R41
+     - On the 1 A/ns step of 20 A to 140 A at 300 kHz, boost with ON from
+       10 mV to 40 mV leaves the undershoot at 42.2 to 42.5 mV, as without
+       boost, and raises the overshoot to 36.0 to 52.7 mV against 10.2 mV
+       without it. The loop already triggers every third edge on such a
+       step, and boost starts every remaining phase on top of it (about
+       16.6 A a phase at 300 kHz). A step that sets boost before the loop
+       saturates sets it again on the slow dip that follows, which adds the
+       same charge a second time.
+     - high
+     - A cycle in REGULATE in which triggers were registered at the edge and
+       three edges before (the loop saturated) disarms boost and cannot set
+       it, and a sample taken under boost whose error has risen by more than
+       ON since the sample that set it disarms boost too. Both wait for the
+       settled run of R36 to arm again. STATUS.BOOST_ARMED shows the arming
+       state.
+     - ``top_boost_sweep_step_300k``, ``_600k``, ``_1m5``,
+       ``top_boost_sweep_ramp_1us`` and ``_5us`` (ON 10 mV to 50 mV against
+       BOOST_CFG.EN at 0), the settle tests, and the loop checker's boost
+       assertions
+   * - R42
+     - With OC_PHASE_CFG.RESPONSE, OC_TOTAL_CFG.RESPONSE or UV_CFG.RESPONSE
+       at shutdown, a persistent fault restarts the rail without bound.
+       FAULT_OFF is left as soon as the condition clears, which takes a few
+       cycles once the stages are off (the phase currents fall, and
+       undervoltage is masked without power good), and shutdowns are not
+       counted. ``top_prot_oc_phase_shutdown`` on release 1.0 enters
+       SOFTSTART 0.2 us after FAULT_OFF.
+     - high
+     - FAULT_OFF is also held for HICCUP_CFG.WAIT_US ticks, and shutdowns
+       count in STATUS.HICCUP_COUNT with hiccups, so that a response that
+       finds the count at HICCUP_CFG.MAX latches with a cause 14 entry.
+     - ``top_prot_oc_phase_restart_bound``, ``top_prot_oc_total_restart_bound``,
+       ``top_prot_uv_restart_bound``, the ``mrt_fault_rail`` proof and the
+       fault checker
+   * - R43
+     - The specification gave no cycle count from the sample that completes
+       a protection condition to the stage enables falling, no action code
+       for the hiccup-limit entry and no index for rail entries other than
+       per-phase overcurrent, so the tests accepted the fall 2 to 4 cycles
+       late and did not check the entries.
+     - low
+     - The specification gives the response timing (new state at F+1,
+       stages and PWM low from F+2 after the cycle F in which the condition
+       rises, with F for each condition), index 0 for every rail entry but
+       per-phase overcurrent, and action latch for the hiccup-limit entry.
+     - The ``top_prot_*`` tests, which check each exactly
 
 Droop and power controller
 --------------------------
