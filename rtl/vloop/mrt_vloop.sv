@@ -139,7 +139,10 @@ module mrt_vloop
   assign settle_high = $signed({2'b00, settle_band});
   assign settle_low = -settle_high;
   assign settle_in_band = (err_wide >= settle_low) && (err_wide <= settle_high);
-  assign settle_need = {8'(loop_cfg_i.boost_settle) + 8'd4, 4'hF};
+
+  // Compare the count before this sample against (SETTLE + 4) x 16 - 1, so that
+  // the sample completing the run arms boost
+  assign settle_need = {8'(loop_cfg_i.boost_settle) + 8'd3, 4'hF};
 
   always_comb begin
     settle_count_d = settle_count_q1;
