@@ -36,6 +36,7 @@ module mrt_vloop
   logic signed [       ErrW-1:0] adc_err_sample_q0;
 
   logic                          boost_allowed;
+  logic                          boost_above_on;
   logic                          boost_set;
   logic                          boost_clear;
   logic                          boost_en;
@@ -48,6 +49,7 @@ module mrt_vloop
   logic        [    SettleW-1:0] settle_need;
   logic        [    SettleW-1:0] settle_count_d;
   logic        [    SettleW-1:0] settle_count_q1;
+  logic                          boost_armed_en;
   logic                          boost_armed_d;
   logic                          boost_armed_q1;
   logic                          step_seen;
@@ -69,6 +71,9 @@ module mrt_vloop
 
   logic                          trig_above;
   logic                          trig_hold_q5;
+  logic                          trig_hold_q6;
+  logic                          trig_hold_q7;
+  logic                          trig_saturated;
   logic                          trig_armed;
   logic                          vloop_seq_trigger_d;
   logic                          vloop_seq_trigger_q4;
@@ -116,12 +121,13 @@ module mrt_vloop
   );
 
   // Evaluate boost with hysteresis
-  assign err_wide      = CompareW'(adc_err_sample_q0);
-  assign boost_allowed = loop_cfg_i.boost_en && (fault_ctrl_i.rail_state == RAIL_REGULATE);
-  assign boost_set     = boost_armed_q1 && (err_wide > $signed({2'b00, loop_cfg_i.boost_on}));
-  assign boost_clear   = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
-  assign boost_en      = adc_err_valid_q0 || !boost_allowed;
-  assign boost_d       = boost_allowed && (boost_set || (vloop_seq_boost_q1 && !boost_clear));
+  assign err_wide       = CompareW'(adc_err_sample_q0);
+  assign boost_allowed  = loop_cfg_i.boost_en && (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign boost_above_on = err_wide > $signed({2'b00, loop_cfg_i.boost_on});
+  assign boost_set      = boost_armed_q1 && !trig_saturated && boost_above_on;
+  assign boost_clear    = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
+  assign boost_en       = adc_err_valid_q0 || !boost_allowed;
+  assign boost_d        = boost_allowed && (boost_set || (vloop_seq_boost_q1 && !boost_clear));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,9 +137,12 @@ module mrt_vloop
     end
   end
 
-  // Disarm boost on an overshoot and arm it again once the error has settled
+  // Disarm boost on an overshoot or a saturated loop, and arm it again once
+  // the error has settled
   // A boost that could set again on the dip after an overshoot would start
-  // every phase together on each dip and can sustain a limit cycle.
+  // every phase together on each dip and can sustain a limit cycle. A loop
+  // that triggers as fast as the hold-off allows is already answering a step,
+  // and a boost on top of it would add the charge of every remaining phase.
   assign settle_band    = (loop_cfg_i.boost_off < loop_cfg_i.boost_on) ? loop_cfg_i.boost_off :
                                                                         loop_cfg_i.boost_on;
   assign settle_high = $signed({2'b00, settle_band});
@@ -147,23 +156,28 @@ module mrt_vloop
   always_comb begin
     settle_count_d = settle_count_q1;
     boost_armed_d  = boost_armed_q1;
-    if (vloop_seq_boost_q1 || !settle_in_band) begin
+    if (trig_saturated || vloop_seq_boost_q1 || !settle_in_band) begin
       settle_count_d = '0;
     end else if (settle_count_q1 != '1) begin
       settle_count_d = settle_count_q1 + 1'b1;
     end
-    if (err_wide < -$signed({2'b00, loop_cfg_i.boost_on})) begin
+    if (trig_saturated) begin
+      boost_armed_d = 1'b0;
+    end else if (err_wide < -$signed({2'b00, loop_cfg_i.boost_on})) begin
       boost_armed_d = 1'b0;
     end else if (!vloop_seq_boost_q1 && settle_in_band && (settle_count_q1 >= settle_need)) begin
       boost_armed_d = 1'b1;
     end
   end
 
+  // Update on every sample, and at any edge the loop saturates
+  assign boost_armed_en = adc_err_valid_q0 || trig_saturated;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_count_q1 <= '0;
       boost_armed_q1  <= 1'b1;
-    end else if (adc_err_valid_q0) begin
+    end else if (boost_armed_en) begin
       settle_count_q1 <= settle_count_d;
       boost_armed_q1  <= boost_armed_d;
     end
@@ -254,12 +268,19 @@ module mrt_vloop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trig_hold_q5 <= 1'b0;
+      trig_hold_q6 <= 1'b0;
+      trig_hold_q7 <= 1'b0;
     end else begin
       trig_hold_q5 <= vloop_seq_trigger_q4;
+      trig_hold_q6 <= trig_hold_q5;
+      trig_hold_q7 <= trig_hold_q6;
     end
   end
 
   assign trig_armed                 = !vloop_seq_trigger_q4 && !trig_hold_q5;
+
+  // Flag triggers three edges apart, the fastest the hold-off allows
+  assign trig_saturated             = vloop_seq_trigger_q4 && trig_hold_q7;
 
   // Drive the outputs
   assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;
