@@ -84,6 +84,8 @@ module mrt_vloop_chk
   logic        [           12:0] settle_need;
   logic                          settle_band;
   logic                          boost_armed_q;
+  logic        [            2:0] trigger_past_q;
+  logic                          loop_saturated;
   logic        [LimitCountW-1:0] ov_run_q;
   logic        [LimitCountW-1:0] uv_run_q;
   logic        [LimitCountW-1:0] ov_need;
@@ -175,8 +177,20 @@ module mrt_vloop_chk
   // Release boost on a sample below OFF or outside REGULATE
   assign boost_release = !boost_allowed || (err_valid_q0_i && err_wide < boost_off_level);
 
+  // Keep the triggers of the last three edges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trigger_past_q <= '0;
+    end else begin
+      trigger_past_q <= {trigger_past_q[1:0], vloop_seq_i.trigger};
+    end
+  end
+
+  // Triggers registered three edges apart saturate the loop
+  assign loop_saturated = vloop_seq_i.trigger && trigger_past_q[2];
+
   // Count in-band samples in a row with boost low, arm boost on the last one
-  // that SETTLE asks for and disarm it on a sample below -ON
+  // that SETTLE asks for and disarm it on a sample below -ON or a saturation
   assign settle_band = (err_wide <= boost_off_level) && (-err_wide <= boost_off_level) &&
                        (err_wide <= boost_on_level) && (-err_wide <= boost_on_level);
   assign settle_need = 13'((loop_cfg_i.boost_settle + 8'd4) * 16);
@@ -188,10 +202,14 @@ module mrt_vloop_chk
       settle_run_q  <= '0;
       boost_armed_q <= 1'b1;
     end else begin
-      if (err_valid_q0_i) begin
+      if (loop_saturated) begin
+        settle_run_q <= '0;
+      end else if (err_valid_q0_i) begin
         settle_run_q <= settle_run_d;
       end
-      if (err_valid_q0_i && -err_wide > boost_on_level) begin
+      if (loop_saturated) begin
+        boost_armed_q <= 1'b0;
+      end else if (err_valid_q0_i && -err_wide > boost_on_level) begin
         boost_armed_q <= 1'b0;
       end else if (err_valid_q0_i && settle_run_d >= settle_need) begin
         boost_armed_q <= 1'b1;
@@ -351,9 +369,21 @@ module mrt_vloop_chk
   else $error("boost outside REGULATE or with BOOST_CFG.EN clear");
 
   boost_set_a :
-  assert property (err_valid_q0_i && boost_allowed && boost_armed_q &&
+  assert property (err_valid_q0_i && boost_allowed && boost_armed_q && !loop_saturated &&
                    err_wide > boost_on_level |=> vloop_seq_i.boost)
   else $error("boost not set by a sample above ON");
+
+  boost_saturated_a :
+  assert property (loop_saturated && !vloop_seq_i.boost |=> !vloop_seq_i.boost)
+  else $error("boost set in a cycle with triggers three edges apart");
+
+  boost_saturated_disarm_a :
+  assert property (loop_saturated |=> !vloop_seq_i.boost_armed)
+  else $error("boost still armed after triggers three edges apart");
+
+  boost_armed_a :
+  assert property (vloop_seq_i.boost_armed == boost_armed_q)
+  else $error("boost arming state differs from the settle run and disarm rules");
 
   boost_disarmed_a :
   assert property (err_valid_q0_i && !vloop_seq_i.boost && !boost_armed_q |=> !vloop_seq_i.boost)
@@ -365,8 +395,11 @@ module mrt_vloop_chk
   else $error("boost not cleared by a sample below OFF");
 
   boost_rise_a :
-  assert property ($rose(vloop_seq_i.boost) |->
-                   $past(err_valid_q0_i && boost_armed_q && err_wide > boost_on_level))
+  assert property ($rose(
+      vloop_seq_i.boost
+  ) |-> $past(
+      err_valid_q0_i && boost_armed_q && !loop_saturated && err_wide > boost_on_level
+  ))
   else $error("boost rose without a sample above ON");
 
   boost_fall_a :

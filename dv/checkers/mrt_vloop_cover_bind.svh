@@ -6,6 +6,7 @@ bind mrt_vloop mrt_vloop_cover u_vloop_cover (
     .boost_i       (vloop_seq_o.boost),
     .boost_armed_i (boost_armed_q1),
     .sample_valid_i(adc_err_valid_q0),
+    .trigger_i     (vloop_seq_o.trigger),
     .err_i         (err_wide),
     .boost_on_i    (loop_cfg_i.boost_on)
 );
