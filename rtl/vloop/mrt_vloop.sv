@@ -30,6 +30,7 @@ module mrt_vloop
 
   logic                          rail_active;
   logic                          rail_running;
+  logic                          rail_regulate;
   logic                          pid_integ_freeze;
 
   logic                          adc_err_valid_q0;
@@ -82,6 +83,7 @@ module mrt_vloop
   assign rail_active  = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
                         (fault_ctrl_i.rail_state == RAIL_REGULATE);
   assign rail_running = rail_active && fault_ctrl_i.stages_enable;
+  assign rail_regulate = fault_ctrl_i.rail_state == RAIL_REGULATE;
 
   // Mark the loop group's safe point
   assign loop_safe_o = adc_err_valid_i || !rail_active;
@@ -122,7 +124,7 @@ module mrt_vloop
 
   // Evaluate boost with hysteresis
   assign err_wide       = CompareW'(adc_err_sample_q0);
-  assign boost_allowed  = loop_cfg_i.boost_en && (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign boost_allowed  = loop_cfg_i.boost_en && rail_regulate;
   assign boost_above_on = err_wide > $signed({2'b00, loop_cfg_i.boost_on});
   assign boost_set      = boost_armed_q1 && !trig_saturated && boost_above_on;
   assign boost_clear    = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
@@ -279,8 +281,10 @@ module mrt_vloop
 
   assign trig_armed                 = !vloop_seq_trigger_q4 && !trig_hold_q5;
 
-  // Flag triggers three edges apart, the fastest the hold-off allows
-  assign trig_saturated             = vloop_seq_trigger_q4 && trig_hold_q7;
+  // Flag triggers three edges apart in REGULATE, the fastest the hold-off allows
+  // Soft-start steps of the reference saturate the loop as well, and would
+  // leave boost disarmed into regulation with a long SETTLE run.
+  assign trig_saturated             = vloop_seq_trigger_q4 && trig_hold_q7 && rail_regulate;
 
   // Drive the outputs
   assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;
