@@ -186,8 +186,9 @@ module mrt_vloop_chk
     end
   end
 
-  // Triggers registered three edges apart saturate the loop
-  assign loop_saturated = vloop_seq_i.trigger && trigger_past_q[2];
+  // Triggers registered three edges apart in REGULATE saturate the loop
+  assign loop_saturated = vloop_seq_i.trigger && trigger_past_q[2] &&
+                          (fault_ctrl_i.rail_state == RAIL_REGULATE);
 
   // Count in-band samples in a row with boost low, arm boost on the last one
   // that SETTLE asks for and disarm it on a sample below -ON or a saturation

@@ -9,6 +9,7 @@ module mrt_vloop_cover
     input logic                   boost_armed_i,
     input logic                   sample_valid_i,
     input logic                   trigger_i,
+    input logic                   regulate_i,
     input logic signed [  ErrW:0] err_i,
     input logic        [ErrW-2:0] boost_on_i
 );
@@ -32,7 +33,7 @@ module mrt_vloop_cover
     end
   end
 
-  assign loop_saturated = trigger_i && trigger_past_q[2];
+  assign loop_saturated = trigger_i && trigger_past_q[2] && regulate_i;
 
   assign above_on       = err_i > $signed({2'b00, boost_on_i});
   assign held_unarmed   = sample_valid_i && above_on && !boost_i && !boost_armed_i;
