@@ -51,6 +51,8 @@ module mrt_vloop
   logic        [    SettleW-1:0] settle_count_d;
   logic        [    SettleW-1:0] settle_count_q1;
   logic                          boost_armed_en;
+  logic signed [   CompareW-1:0] boost_rise_limit_q1;
+  logic                          boost_rise_over;
   logic                          boost_armed_d;
   logic                          boost_armed_q1;
   logic                          step_seen;
@@ -139,12 +141,15 @@ module mrt_vloop
     end
   end
 
-  // Disarm boost on an overshoot or a saturated loop, and arm it again once
-  // the error has settled
+  // Disarm boost on an overshoot, a saturated loop or a rise under boost, and
+  // arm it again once the error has settled
   // A boost that could set again on the dip after an overshoot would start
   // every phase together on each dip and can sustain a limit cycle. A loop
   // that triggers as fast as the hold-off allows is already answering a step,
   // and a boost on top of it would add the charge of every remaining phase.
+  // An error that still rises by more than ON after boost has set is a step
+  // that the boost starts could not stop, and a second boost on the slow dip
+  // that follows would add that charge again.
   assign settle_band    = (loop_cfg_i.boost_off < loop_cfg_i.boost_on) ? loop_cfg_i.boost_off :
                                                                         loop_cfg_i.boost_on;
   assign settle_high = $signed({2'b00, settle_band});
@@ -167,13 +172,26 @@ module mrt_vloop
       boost_armed_d = 1'b0;
     end else if (err_wide < -$signed({2'b00, loop_cfg_i.boost_on})) begin
       boost_armed_d = 1'b0;
+    end else if (boost_rise_over) begin
+      boost_armed_d = 1'b0;
     end else if (!vloop_seq_boost_q1 && settle_in_band && (settle_count_q1 >= settle_need)) begin
       boost_armed_d = 1'b1;
     end
   end
 
+  // Register the rise limit on the sample that sets boost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_rise_limit_q1 <= '0;
+    end else if (adc_err_valid_q0 && !vloop_seq_boost_q1 && boost_d) begin
+      boost_rise_limit_q1 <= err_wide + $signed({2'b00, loop_cfg_i.boost_on});
+    end
+  end
+
+  assign boost_rise_over = vloop_seq_boost_q1 && (err_wide > boost_rise_limit_q1);
+
   // Update on every sample, and at any edge the loop saturates
-  assign boost_armed_en = adc_err_valid_q0 || trig_saturated;
+  assign boost_armed_en  = adc_err_valid_q0 || trig_saturated;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
