@@ -86,6 +86,9 @@ module mrt_vloop_chk
   logic                          boost_armed_q;
   logic        [            2:0] trigger_past_q;
   logic                          loop_saturated;
+  logic                          boost_due;
+  logic signed [   CompareW-1:0] rise_limit_q;
+  logic                          rise_over;
   logic        [LimitCountW-1:0] ov_run_q;
   logic        [LimitCountW-1:0] uv_run_q;
   logic        [LimitCountW-1:0] ov_need;
@@ -190,8 +193,23 @@ module mrt_vloop_chk
   assign loop_saturated = vloop_seq_i.trigger && trigger_past_q[2] &&
                           (fault_ctrl_i.rail_state == RAIL_REGULATE);
 
+  // Keep ON above the sample that sets boost
+  assign boost_due = err_valid_q0_i && boost_allowed && !vloop_seq_i.boost && boost_armed_q &&
+                     !loop_saturated && err_wide > boost_on_level;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rise_limit_q <= '0;
+    end else if (boost_due) begin
+      rise_limit_q <= err_wide + boost_on_level;
+    end
+  end
+
+  assign rise_over = err_valid_q0_i && vloop_seq_i.boost && err_wide > rise_limit_q;
+
   // Count in-band samples in a row with boost low, arm boost on the last one
-  // that SETTLE asks for and disarm it on a sample below -ON or a saturation
+  // that SETTLE asks for, and disarm it on a sample below -ON, a saturation or
+  // a rise past the limit under boost
   assign settle_band = (err_wide <= boost_off_level) && (-err_wide <= boost_off_level) &&
                        (err_wide <= boost_on_level) && (-err_wide <= boost_on_level);
   assign settle_need = 13'((loop_cfg_i.boost_settle + 8'd4) * 16);
@@ -211,6 +229,8 @@ module mrt_vloop_chk
       if (loop_saturated) begin
         boost_armed_q <= 1'b0;
       end else if (err_valid_q0_i && -err_wide > boost_on_level) begin
+        boost_armed_q <= 1'b0;
+      end else if (rise_over) begin
         boost_armed_q <= 1'b0;
       end else if (err_valid_q0_i && settle_run_d >= settle_need) begin
         boost_armed_q <= 1'b1;
@@ -381,6 +401,10 @@ module mrt_vloop_chk
   boost_saturated_disarm_a :
   assert property (loop_saturated |=> !vloop_seq_i.boost_armed)
   else $error("boost still armed after triggers three edges apart");
+
+  boost_rise_disarm_a :
+  assert property (rise_over |=> !vloop_seq_i.boost_armed)
+  else $error("boost still armed after the error rose by more than ON under boost");
 
   boost_armed_a :
   assert property (vloop_seq_i.boost_armed == boost_armed_q)

@@ -10,6 +10,7 @@ module mrt_vloop_cover
     input logic                   sample_valid_i,
     input logic                   trigger_i,
     input logic                   regulate_i,
+    input logic                   rise_over_i,
     input logic signed [  ErrW:0] err_i,
     input logic        [ErrW-2:0] boost_on_i
 );
@@ -52,6 +53,8 @@ module mrt_vloop_cover
   // Saturated loop
   boost_saturated_disarm :
   cover property (@(posedge clk_i) disable iff (!rst_ni) loop_saturated && boost_armed_i);
+  boost_rise_disarm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sample_valid_i && rise_over_i && boost_armed_i);
   boost_saturated_under_boost :
   cover property (@(posedge clk_i) disable iff (!rst_ni) loop_saturated && boost_i);
 
