@@ -30,12 +30,14 @@ module mrt_vloop
 
   logic                          rail_active;
   logic                          rail_running;
+  logic                          rail_regulate;
   logic                          pid_integ_freeze;
 
   logic                          adc_err_valid_q0;
   logic signed [       ErrW-1:0] adc_err_sample_q0;
 
   logic                          boost_allowed;
+  logic                          boost_above_on;
   logic                          boost_set;
   logic                          boost_clear;
   logic                          boost_en;
@@ -48,6 +50,9 @@ module mrt_vloop
   logic        [    SettleW-1:0] settle_need;
   logic        [    SettleW-1:0] settle_count_d;
   logic        [    SettleW-1:0] settle_count_q1;
+  logic                          boost_armed_en;
+  logic signed [   CompareW-1:0] boost_rise_limit_q1;
+  logic                          boost_rise_over;
   logic                          boost_armed_d;
   logic                          boost_armed_q1;
   logic                          step_seen;
@@ -69,6 +74,9 @@ module mrt_vloop
 
   logic                          trig_above;
   logic                          trig_hold_q5;
+  logic                          trig_hold_q6;
+  logic                          trig_hold_q7;
+  logic                          trig_saturated;
   logic                          trig_armed;
   logic                          vloop_seq_trigger_d;
   logic                          vloop_seq_trigger_q4;
@@ -77,6 +85,7 @@ module mrt_vloop
   assign rail_active  = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
                         (fault_ctrl_i.rail_state == RAIL_REGULATE);
   assign rail_running = rail_active && fault_ctrl_i.stages_enable;
+  assign rail_regulate = fault_ctrl_i.rail_state == RAIL_REGULATE;
 
   // Mark the loop group's safe point
   assign loop_safe_o = adc_err_valid_i || !rail_active;
@@ -116,12 +125,13 @@ module mrt_vloop
   );
 
   // Evaluate boost with hysteresis
-  assign err_wide      = CompareW'(adc_err_sample_q0);
-  assign boost_allowed = loop_cfg_i.boost_en && (fault_ctrl_i.rail_state == RAIL_REGULATE);
-  assign boost_set     = boost_armed_q1 && (err_wide > $signed({2'b00, loop_cfg_i.boost_on}));
-  assign boost_clear   = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
-  assign boost_en      = adc_err_valid_q0 || !boost_allowed;
-  assign boost_d       = boost_allowed && (boost_set || (vloop_seq_boost_q1 && !boost_clear));
+  assign err_wide       = CompareW'(adc_err_sample_q0);
+  assign boost_allowed  = loop_cfg_i.boost_en && rail_regulate;
+  assign boost_above_on = err_wide > $signed({2'b00, loop_cfg_i.boost_on});
+  assign boost_set      = boost_armed_q1 && !trig_saturated && boost_above_on;
+  assign boost_clear    = err_wide < $signed({2'b00, loop_cfg_i.boost_off});
+  assign boost_en       = adc_err_valid_q0 || !boost_allowed;
+  assign boost_d        = boost_allowed && (boost_set || (vloop_seq_boost_q1 && !boost_clear));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,36 +141,63 @@ module mrt_vloop
     end
   end
 
-  // Disarm boost on an overshoot and arm it again once the error has settled
+  // Disarm boost on an overshoot, a saturated loop or a rise under boost, and
+  // arm it again once the error has settled
   // A boost that could set again on the dip after an overshoot would start
-  // every phase together on each dip and can sustain a limit cycle.
+  // every phase together on each dip and can sustain a limit cycle. A loop
+  // that triggers as fast as the hold-off allows is already answering a step,
+  // and a boost on top of it would add the charge of every remaining phase.
+  // An error that still rises by more than ON after boost has set is a step
+  // that the boost starts could not stop, and a second boost on the slow dip
+  // that follows would add that charge again.
   assign settle_band    = (loop_cfg_i.boost_off < loop_cfg_i.boost_on) ? loop_cfg_i.boost_off :
                                                                         loop_cfg_i.boost_on;
   assign settle_high = $signed({2'b00, settle_band});
   assign settle_low = -settle_high;
   assign settle_in_band = (err_wide >= settle_low) && (err_wide <= settle_high);
-  assign settle_need = {8'(loop_cfg_i.boost_settle) + 8'd4, 4'hF};
+
+  // Compare the count before this sample against (SETTLE + 4) x 16 - 1, so that
+  // the sample completing the run arms boost
+  assign settle_need = {8'(loop_cfg_i.boost_settle) + 8'd3, 4'hF};
 
   always_comb begin
     settle_count_d = settle_count_q1;
     boost_armed_d  = boost_armed_q1;
-    if (vloop_seq_boost_q1 || !settle_in_band) begin
+    if (trig_saturated || vloop_seq_boost_q1 || !settle_in_band) begin
       settle_count_d = '0;
     end else if (settle_count_q1 != '1) begin
       settle_count_d = settle_count_q1 + 1'b1;
     end
-    if (err_wide < -$signed({2'b00, loop_cfg_i.boost_on})) begin
+    if (trig_saturated) begin
+      boost_armed_d = 1'b0;
+    end else if (err_wide < -$signed({2'b00, loop_cfg_i.boost_on})) begin
+      boost_armed_d = 1'b0;
+    end else if (boost_rise_over) begin
       boost_armed_d = 1'b0;
     end else if (!vloop_seq_boost_q1 && settle_in_band && (settle_count_q1 >= settle_need)) begin
       boost_armed_d = 1'b1;
     end
   end
 
+  // Register the rise limit on the sample that sets boost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_rise_limit_q1 <= '0;
+    end else if (adc_err_valid_q0 && !vloop_seq_boost_q1 && boost_d) begin
+      boost_rise_limit_q1 <= err_wide + $signed({2'b00, loop_cfg_i.boost_on});
+    end
+  end
+
+  assign boost_rise_over = vloop_seq_boost_q1 && (err_wide > boost_rise_limit_q1);
+
+  // Update on every sample, and at any edge the loop saturates
+  assign boost_armed_en  = adc_err_valid_q0 || trig_saturated;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_count_q1 <= '0;
       boost_armed_q1  <= 1'b1;
-    end else if (adc_err_valid_q0) begin
+    end else if (boost_armed_en) begin
       settle_count_q1 <= settle_count_d;
       boost_armed_q1  <= boost_armed_d;
     end
@@ -251,12 +288,21 @@ module mrt_vloop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trig_hold_q5 <= 1'b0;
+      trig_hold_q6 <= 1'b0;
+      trig_hold_q7 <= 1'b0;
     end else begin
       trig_hold_q5 <= vloop_seq_trigger_q4;
+      trig_hold_q6 <= trig_hold_q5;
+      trig_hold_q7 <= trig_hold_q6;
     end
   end
 
   assign trig_armed                 = !vloop_seq_trigger_q4 && !trig_hold_q5;
+
+  // Flag triggers three edges apart in REGULATE, the fastest the hold-off allows
+  // Soft-start steps of the reference saturate the loop as well, and would
+  // leave boost disarmed into regulation with a long SETTLE run.
+  assign trig_saturated             = vloop_seq_trigger_q4 && trig_hold_q7 && rail_regulate;
 
   // Drive the outputs
   assign vloop_seq_o.trigger        = vloop_seq_trigger_q4;
