@@ -745,7 +745,7 @@ void Model::sequence(uint64_t edge, bool trigger) {
 
   // Pickable phases of this cycle; line readiness plays no part
   uint32_t pickable = 0;
-  const uint32_t over_limit = sense_.over_limit_before(cycle);
+  const uint32_t over_limit = sense_.held_before(cycle);
   const uint32_t kept = staying_in(cycle);
   for (int phase = 0; phase < kNumPhases; ++phase) {
     const bool enabled = enables != nullptr && bit(enables->ps_en & kept, phase);
@@ -811,7 +811,8 @@ void Model::check_interleave(uint64_t start, uint32_t observed, bool boost, uint
   }
 
   // Next active phase in rotation, and spacing against the running mean. A
-  // phase over its current limit at the pick is skipped, so it is not expected.
+  // phase over its overcurrent or valley limit at the pick is skipped, so it
+  // is not expected.
   const PortSample* enables = sample(start);
   const uint32_t active = (enables != nullptr ? enables->ps_en : 0) & ~over_limit;
   int expected = phase;

@@ -49,6 +49,7 @@ constexpr uint32_t kTonStatus = 0x074;
 constexpr uint32_t kOcPhaseCfg = 0x088;
 constexpr uint32_t kIsnsCal0 = 0x0A0;
 constexpr uint32_t kShareCfg = 0x0C0;
+constexpr uint32_t kIlimCfg = 0x0C4;
 constexpr uint32_t kCalCtrl = 0x100;
 constexpr uint32_t kCalStatus = 0x104;
 constexpr uint32_t kCalTarget = 0x110;

@@ -39,6 +39,9 @@ SenseConfig sense_config(const RegisterFile& registers) {
   config.share_clamp = static_cast<int>((share >> 8) & 0x1F);
   config.filter = static_cast<int>((share >> 16) & 0xF);
   config.oc_phase_limit = static_cast<int>(registers.live(reg::kOcPhaseCfg) & 0xFFF);
+  const uint32_t valley = registers.live(reg::kIlimCfg);
+  config.valley_limit = static_cast<int>(valley & 0xFFF);
+  config.valley_enable = ((valley >> 31) & 1u) != 0;
   return config;
 }
 
@@ -51,9 +54,11 @@ void SenseModel::reset() {
   for (int phase = 0; phase < kNumPhases; ++phase) {
     balance_history_[phase].clear();
     limit_history_[phase].clear();
+    valley_history_[phase].clear();
     filtered_history_[phase].clear();
     balance_history_[phase].record(0, 0);
     limit_history_[phase].record(0, 0);
+    valley_history_[phase].record(0, 0);
     filtered_history_[phase].record(0, 0);
   }
   total_history_.clear();
@@ -71,13 +76,16 @@ bool SenseModel::offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& s
   last_cycle_ = cycle;
   ++sets_;
 
-  // Correct each sample and check it against the phase limit
+  // Correct each sample and check it against the phase and valley limits
   std::array<int64_t, kNumPhases> current{};
   for (int phase = 0; phase < kNumPhases; ++phase) {
     const int64_t difference = static_cast<int64_t>(samples[phase] & 0x3FF) - config.offset[phase];
     current[phase] = wrap((difference * config.gain[phase]) >> kCorrectShift, kCurrentBits);
+    const uint64_t flag_edge = cycle + kLimitEdge + static_cast<uint64_t>(phase);
     const bool over = current[phase] > config.oc_phase_limit;
-    limit_history_[phase].record(cycle + kLimitEdge + static_cast<uint64_t>(phase), over ? 1u : 0u);
+    const bool valley = config.valley_enable && current[phase] > config.valley_limit;
+    limit_history_[phase].record(flag_edge, over ? 1u : 0u);
+    valley_history_[phase].record(flag_edge, valley ? 1u : 0u);
   }
 
   // Filter every phase and average over the active ones
@@ -115,6 +123,15 @@ uint32_t SenseModel::over_limit_before(uint64_t cycle) const {
   uint32_t mask = 0;
   for (int phase = 0; phase < kNumPhases; ++phase) {
     if (limit_history_[phase].at(cycle - 1) != 0) mask |= 1u << phase;
+  }
+  return mask;
+}
+
+uint32_t SenseModel::valley_before(uint64_t cycle) const {
+  if (cycle == 0) return 0;
+  uint32_t mask = 0;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    if (valley_history_[phase].at(cycle - 1) != 0) mask |= 1u << phase;
   }
   return mask;
 }

@@ -19,6 +19,8 @@ struct SenseConfig {
   int share_clamp = 8;
   int filter = 6;
   int oc_phase_limit = 400;
+  int valley_limit = 250;
+  bool valley_enable = true;
 };
 
 SenseConfig sense_config(const RegisterFile& registers);
@@ -50,6 +52,10 @@ class SenseModel {
   // Registered values as they stand in a cycle
   int balance_at(int phase, uint64_t cycle) const;
   uint32_t over_limit_before(uint64_t cycle) const;
+  uint32_t valley_before(uint64_t cycle) const;
+
+  // Phases whose overcurrent or valley flag stood in cycle n-1, which are not pickable in cycle n
+  uint32_t held_before(uint64_t cycle) const { return over_limit_before(cycle) | valley_before(cycle); }
   int filtered(int phase) const { return static_cast<int>(filter_[phase] >> kFilterFraction); }
   int total() const { return total_; }
   const ValueHistory& filtered_history(int phase) const { return filtered_history_[phase]; }
@@ -65,6 +71,7 @@ class SenseModel {
   int total_ = 0;
   std::array<ValueHistory, kNumPhases> balance_history_{};
   std::array<ValueHistory, kNumPhases> limit_history_{};
+  std::array<ValueHistory, kNumPhases> valley_history_{};
   std::array<ValueHistory, kNumPhases> filtered_history_{};
   ValueHistory total_history_;
 };

@@ -314,6 +314,31 @@ void current_sense() {
   config.filter = 6;
   slow.offer(0, samples, 0xFF, config);
   expect(slow.filtered(0) == 1, "FILTER 6: (100 << 15) >> 6 = 51200, F = 1");
+
+  // Valley limit at its reset value of 25.0 A, below the 40.0 A phase limit
+  mrt::SenseModel valley;
+  mrt::SenseConfig limits;
+  limits.offset.fill(128);
+  limits.gain.fill(2048);
+  std::array<uint32_t, mrt::kNumPhases> valley_samples;
+  valley_samples.fill(128);
+  valley_samples[2] = 128 + 251;
+  valley_samples[5] = 128 + 250;
+  valley.offer(1000, valley_samples, 0xFF, limits);
+  expect(valley.valley_before(1000 + 4 + 2 + 1) == 0x04, "phase 2 at 25.1 A is over LIMIT 250 from edge v + 4 + 2");
+  expect(valley.valley_before(1000 + 4 + 2) == 0x00, "its valley flag is not yet seen in cycle v + 6");
+  expect(valley.valley_before(1000 + 20) == 0x04, "phase 5 at exactly 25.0 A is not over LIMIT 250");
+  expect(valley.over_limit_before(1000 + 20) == 0x00, "neither phase is over OC_PHASE_CFG.LIMIT 400");
+  expect(valley.held_before(1000 + 20) == 0x04, "the valley flag alone makes phase 2 not pickable");
+  limits.valley_enable = false;
+  valley.offer(1030, valley_samples, 0xFF, limits);
+  expect(valley.valley_before(1030 + 4 + 2 + 1) == 0x00, "ILIM_CFG.EN at 0 clears the flag at the next set");
+  limits.valley_enable = true;
+  limits.valley_limit = 0;
+  valley_samples[2] = 128;
+  valley.offer(1060, valley_samples, 0xFF, limits);
+  expect(valley.valley_before(1060 + 4 + 5 + 1) == 0x20 && valley.held_before(1060 + 4 + 7 + 1) == 0x20,
+         "with LIMIT 0 only phase 5, above 0 A, is flagged, at edge v + 4 + 5");
 }
 
 void register_file() {
@@ -329,6 +354,13 @@ void register_file() {
   expect(registers.live(mrt::reg::kTsw) == ((21333 & 0xFF00) | 0x78), "the timing group applies the shadow");
   uint32_t value = 1;
   expect(registers.known_read(mrt::reg::kCtrl, value) && value == 0, "command bits read 0");
+  expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0x800000FA, "ILIM_CFG resets to LIMIT 250, EN 1");
+  registers.write(mrt::reg::kIlimCfg, 0x7FFFF123, 0xF);
+  expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0x123, "ILIM_CFG keeps LIMIT (11:0) and EN (31)");
+  expect(registers.live(mrt::reg::kIlimCfg) == 0x800000FA, "ILIM_CFG waits for a commit with the limits group");
+  registers.write(mrt::reg::kCtrl, 0x2, 0xF);
+  registers.apply(3);
+  expect(registers.live(mrt::reg::kIlimCfg) == 0x123, "the limits group applies ILIM_CFG");
 }
 
 // A quiet trace with one read of ID, from the model's own ports
