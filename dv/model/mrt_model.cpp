@@ -571,6 +571,8 @@ void Model::step(uint64_t edge) {
   if (!functional(edge)) {
     reset_state();
     setup_edge_ = 0;
+    boost_history_.record(edge, 0);
+    boost_armed_history_.record(edge, 1);
     return;
   }
   const uint64_t cycle = edge - 1;
@@ -627,6 +629,7 @@ void Model::step(uint64_t edge) {
   loop_.set_edge(cycle);
   const bool trigger = loop_.step(loop_config(registers_), loop_cycle);
   boost_history_.record(edge, loop_.boost() ? 1u : 0u);
+  boost_armed_history_.record(edge, loop_.boost_armed() ? 1u : 0u);
 
   // Sequencer pick of cycle `edge`, scored against the starts two edges on
   sequence(edge, trigger);
@@ -1037,6 +1040,10 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
     const bool boost = (data >> 5) & 1u;
     checks_.status_boost.score(any_cycle([&](uint64_t cycle) { return (boost_history_.at(cycle + 1) != 0) == boost; }),
                                format("STATUS.BOOST %d at edge %llu, model %d", boost, ull(edge), loop_.boost()));
+    const bool armed = (data >> 12) & 1u;
+    checks_.status_boost_armed.score(
+        any_cycle([&](uint64_t cycle) { return (boost_armed_history_.at(cycle + 1) != 0) == armed; }),
+        format("STATUS.BOOST_ARMED %d at edge %llu, model %d", armed, ull(edge), loop_.boost_armed()));
     const bool pending = (data >> 4) & 1u;
     const int wanted = pending ? kPendingOne : kPendingZero;
     bool agree = (pending_allowed() & wanted) != 0;
@@ -1539,7 +1546,7 @@ int Model::report(std::ostream& out) {
                         &checks_.sar_bracket,
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
-                        &checks_.shed_decision, &checks_.status_boost};
+                        &checks_.shed_decision, &checks_.status_boost, &checks_.status_boost_armed};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

@@ -114,6 +114,7 @@ class Model : public ReferenceModel {
     Check cause_log{"cause_log"};
     Check shed_decision{"shed_decision"};
     Check status_boost{"status_boost"};
+    Check status_boost_armed{"status_boost_armed"};
   };
 
   ModelOptions options_;
@@ -239,6 +240,7 @@ class Model : public ReferenceModel {
   uint64_t rail_enable_write_ = 0;
   ValueHistory ss_done_history_;
   ValueHistory boost_history_;
+  ValueHistory boost_armed_history_;
   bool ss_done_ = false;
   void track_rail(uint64_t edge);
   void enter(RailState state, uint64_t cycle, const char* why);

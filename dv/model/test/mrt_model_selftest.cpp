@@ -388,6 +388,33 @@ int run_trace(uint32_t id_seen) {
   return misses;
 }
 
+// Error samples of one value with the rail off, then a STATUS read showing
+// BOOST_ARMED as given; returns the report
+std::string run_status_trace(int error, bool armed_seen) {
+  auto model = mrt::make_reference_model(mrt::ModelOptions{});
+  mrt::PortSample sample;
+  for (uint64_t edge = 1; edge <= 100; ++edge) {
+    sample = mrt::PortSample{};
+    sample.cycle = edge;
+    sample.time_ps = edge * 2500;
+    sample.rst_n = edge > 5;
+    sample.trim.fill(32);
+    sample.adc_valid = edge >= 20 && edge % 16 == 0;
+    sample.adc_sample = error;
+    if (edge >= 70 && edge <= 72) {
+      sample.psel = true;
+      sample.penable = edge >= 71;
+      sample.paddr = mrt::reg::kStatus;
+      sample.pready = edge == 72;
+      sample.prdata = edge == 72 && armed_seen ? 1u << 12 : 0;
+    }
+    model->on_edge(sample);
+  }
+  std::ostringstream text;
+  model->report(text);
+  return text.str();
+}
+
 // An attempt on line 0, then a launch of phase 0 and a PHASE_STATE read
 // showing FINE as given; returns the report
 std::string run_mode_trace(uint32_t fine_bits) {
@@ -437,6 +464,15 @@ int main() {
   std::printf("model self-test: quiet trace\n");
   expect(run_trace(mrt::reg::kIdValue) == 0, "a quiet trace with a good ID read has no miss");
   expect(run_trace(0x12345678) > 0, "a wrong ID read is a miss");
+  std::printf("model self-test: boost arming in STATUS\n");
+  expect(run_status_trace(0, true).find("PASS status_boost_armed") != std::string::npos,
+         "STATUS.BOOST_ARMED reads 1 after reset");
+  expect(run_status_trace(0, false).find("FAIL status_boost_armed") != std::string::npos,
+         "STATUS.BOOST_ARMED at 0 after reset is a miss");
+  expect(run_status_trace(-101, false).find("PASS status_boost_armed") != std::string::npos,
+         "e = -101 below -ON 100 disarms boost with the rail off, and STATUS shows it");
+  expect(run_status_trace(-100, false).find("FAIL status_boost_armed") != std::string::npos,
+         "e = -100 does not disarm boost, so BOOST_ARMED at 0 is a miss");
   std::printf("model self-test: timing mode\n");
   expect(run_mode_trace(0).find("FAIL timing_mode") != std::string::npos,
          "a launch that a later read shows in coarse-only mode is a miss");
