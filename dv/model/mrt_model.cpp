@@ -659,6 +659,12 @@ void Model::step(uint64_t edge) {
     shed.tick_known = tick_locked_;
     shed.tick = tick_now_;
     shed.boost = loop_.boost();
+
+    // Take the cancel from a sample registered at edge - 2 while power good, and so REGULATE, was high
+    const PortSample* error = sample(edge - 2);
+    const PortSample* state = sample(edge - 1);
+    shed.cancel = error != nullptr && state != nullptr && functional(edge - 2) && error->adc_valid &&
+                  state->pgood && error->adc_sample > loop_config(registers_).boost_on;
     shed.total = static_cast<int>(sense_.total_history().at(cycle));
     shed.active = now->ps_en;
     shed.active_next = ahead != nullptr ? ahead->ps_en : now->ps_en;

@@ -2,6 +2,7 @@
 
 #include "mrt_shed.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 
@@ -75,8 +76,18 @@ void ShedWatch::step(const ShedCycle& now, const ShedConfig& config, Check& deci
   const bool shed_due = dwell_known_ && dwell_ + drain_us >= config.dwell_us && n > config.min_phases && !now.boost;
   if (shed_due) {
     shed_due_ = now.cycle;
+    shed_due_until_ = now.cycle + kDrainWindowCycles;
     shed_due_seen_ = true;
   }
+
+  // A cancel restarts the dwell and brings back every phase that shedding took out
+  if (now.cancel && running) {
+    dwell_ = 0;
+    shed_due_until_ = std::min(shed_due_until_, now.cycle + kCancelSlack);
+    returning_ = out;
+    cancel_cycle_ = now.cycle;
+  }
+  returning_ = running ? returning_ & out & config.phase_en : 0;
   const bool add_condition = running && out != 0 && (total > config.add_threshold * n || now.boost || !config.enable);
   if (add_condition) {
     add_due_ = now.cycle;
@@ -93,7 +104,7 @@ void ShedWatch::step(const ShedCycle& now, const ShedConfig& config, Check& deci
   const uint32_t rose = now.active_next & ~now.active & config.phase_en & ~phase_en_joining_;
   for (uint32_t mask = fell; mask != 0; mask &= mask - 1) {
     const int phase = lowest(mask);
-    const bool due = shed_due_seen_ && now.cycle <= shed_due_ + kDrainWindowCycles;
+    const bool due = shed_due_seen_ && now.cycle <= shed_due_until_;
     const bool order = phase == highest(now.active);
 
     // A dwell that began before the tick phase was known cannot be judged
@@ -108,12 +119,22 @@ void ShedWatch::step(const ShedCycle& now, const ShedConfig& config, Check& deci
   }
   for (uint32_t mask = rose; mask != 0; mask &= mask - 1) {
     const int phase = lowest(mask);
-    const bool due = add_due_seen_ && now.cycle <= add_due_ + kAddWindowCycles;
-    const bool order = now.boost || !config.enable || phase == lowest(out);
+    const bool returning = ((returning_ >> phase) & 1u) != 0;
+    const bool due = returning || (add_due_seen_ && now.cycle <= add_due_ + kAddWindowCycles);
+    const bool order = returning || now.boost || !config.enable || phase == lowest(out);
     decisions.score(due && order, format("cycle %llu: phase %d added (stages %02x -> %02x), total %d",
                                          static_cast<unsigned long long>(now.cycle), phase, now.active,
                                          now.active_next, total));
+    returning_ &= ~(1u << phase);
     add_waiting_ = false;
+  }
+
+  // Every phase out at a cancel must return
+  if (returning_ != 0 && now.cycle > cancel_cycle_ + kMissedAddCycles) {
+    decisions.miss(format("cycle %llu: phases %02x still out since the cancel in cycle %llu, stages %02x",
+                          static_cast<unsigned long long>(now.cycle), returning_,
+                          static_cast<unsigned long long>(cancel_cycle_), now.active));
+    returning_ = 0;
   }
 
   // An add that stays due must happen

@@ -27,6 +27,9 @@ struct ShedCycle {
   bool tick_known = false;
   bool tick = false;
   bool boost = false;
+
+  // Every mark cleared at the edge that ends this cycle by an error sample above BOOST_CFG.ON
+  bool cancel = false;
   int total = 0;
   uint32_t active = 0;
   uint32_t active_next = 0;
@@ -42,6 +45,10 @@ class ShedWatch {
   static constexpr uint64_t kAddWindowCycles = 8000;
   static constexpr uint64_t kMissedAddCycles = 12000;
 
+  // A phase without a pulse leaves at the edge after its mark, so a drop this
+  // close to a cancel can still come from a shed decided before it
+  static constexpr uint64_t kCancelSlack = 2;
+
   void reset();
   void step(const ShedCycle& now, const ShedConfig& config, Check& decisions);
 
@@ -49,7 +56,10 @@ class ShedWatch {
   uint32_t dwell_ = 0;
   bool dwell_known_ = false;
   uint64_t shed_due_ = 0;
+  uint64_t shed_due_until_ = 0;
   bool shed_due_seen_ = false;
+  uint32_t returning_ = 0;
+  uint64_t cancel_cycle_ = 0;
   uint64_t add_due_ = 0;
   bool add_due_seen_ = false;
   uint64_t add_since_ = 0;

@@ -10,6 +10,7 @@
 #include "mrt_pick.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
+#include "mrt_shed.h"
 #include "mrt_ton.h"
 
 namespace {
@@ -341,6 +342,64 @@ void current_sense() {
          "with LIMIT 0 only phase 5, above 0 A, is flagged, at edge v + 4 + 5");
 }
 
+// Eight phases at 100 A, then at 0 A from cycle 10100, with DWELL_US 30 shed
+// phase 7 at cycle 20000; a cancel
+// at cycle 21000 may bring it back, and a second shed comes at fall_again
+struct ShedScript {
+  bool cancel = true;
+  uint64_t rise = 22000;
+  uint64_t fall_again = 0;
+  uint64_t until = 34000;
+};
+
+mrt::Check run_shed_script(const ShedScript& script) {
+  mrt::ShedWatch watch;
+  mrt::ShedConfig config;
+  config.enable = true;
+  config.dwell_us = 30;
+  mrt::Check decisions("shed_decision");
+  uint32_t active = 0xFF;
+  for (uint64_t cycle = 10000; cycle <= script.until; ++cycle) {
+    uint32_t next = active;
+    if (cycle == 20000) next = 0x7F;
+    if (cycle == script.rise) next = 0xFF;
+    if (cycle == script.fall_again) next = 0x7F;
+    mrt::ShedCycle now;
+    now.cycle = cycle;
+    now.tick_known = true;
+    now.tick = cycle % 400 == 0;
+    now.cancel = script.cancel && cycle == 21000;
+    now.total = cycle < 10100 ? 1000 : 0;
+    now.active = active;
+    now.active_next = next;
+    watch.step(now, config, decisions);
+    active = next;
+  }
+  return decisions;
+}
+
+void shed_cancel() {
+  const mrt::Check returned = run_shed_script({});
+  expect(returned.scored() == 2 && returned.misses() == 0, "phase 7 shed after the dwell returns after a cancel");
+  ShedScript no_cancel;
+  no_cancel.cancel = false;
+  const mrt::Check unasked = run_shed_script(no_cancel);
+  expect(unasked.misses() == 1, "without the cancel the same return at 0 A is a miss");
+  ShedScript stays_out;
+  stays_out.rise = 0;
+  expect(run_shed_script(stays_out).misses() == 1, "a phase still out 12000 cycles after the cancel is a miss");
+
+  // The dwell counts again from the cancel, and 19 ticks plus the drain
+  // allowance of 11 us reach 30 us at the tick of cycle 28400
+  ShedScript early;
+  early.fall_again = 28000;
+  expect(run_shed_script(early).misses() == 1, "a second shed 17 ticks after the cancel is a miss");
+  ShedScript late;
+  late.fall_again = 29000;
+  const mrt::Check again = run_shed_script(late);
+  expect(again.scored() == 3 && again.misses() == 0, "a second shed 20 ticks after the cancel is due");
+}
+
 void register_file() {
   mrt::RegisterFile registers;
   expect(registers.write(mrt::reg::kStatus, 1, 0xF), "write to a read-only register is an error");
@@ -459,6 +518,8 @@ int main() {
   release_sample();
   std::printf("model self-test: current sense\n");
   current_sense();
+  std::printf("model self-test: shed cancel\n");
+  shed_cancel();
   std::printf("model self-test: register file\n");
   register_file();
   std::printf("model self-test: quiet trace\n");
