@@ -533,6 +533,9 @@ void Model::reset_state() {
   stages_before_ = false;
   latency_watch_.clear();
   sense_.reset();
+  protect_.reset();
+  softstart_exact_ = false;
+  rail_entries_.clear();
   shed_watch_.reset();
   pending_history_.clear();
   ss_done_ = false;
@@ -631,6 +634,12 @@ void Model::step(uint64_t edge) {
   boost_history_.record(edge, loop_.boost() ? 1u : 0u);
   boost_armed_history_.record(edge, loop_.boost_armed() ? 1u : 0u);
 
+  // Voltage and temperature flags of the samples registered at edge - 1
+  if (loop_cycle.sample_valid) protect_.error_sample(edge, loop_cycle.sample, protect_config(registers_));
+  if (sampled != nullptr && sampled->temp_valid && functional(cycle)) {
+    protect_.temperature_sample(edge, sampled->temp_sample, protect_config(registers_));
+  }
+
   // Sequencer pick of cycle `edge`, scored against the starts two edges on
   sequence(edge, trigger);
 
@@ -651,6 +660,7 @@ void Model::step(uint64_t edge) {
   }
 
   track_rail(edge);
+  protect(edge);
 
   // Add and shed decisions against the stage enables
   if (options_.enable_shedding) {
@@ -917,7 +927,9 @@ void Model::offer_sense_set(uint64_t edge) {
   const PortSample* next = sample(edge + 1);
   if (now == nullptr || !now->isns_valid) return;
   const uint32_t active = next != nullptr ? next->ps_en : 0;
-  sense_.offer(edge - 1, now->isns_sample, active, sense_config(registers_));
+  if (sense_.offer(edge - 1, now->isns_sample, active, sense_config(registers_))) {
+    protect_.sense_set(edge - 1, sense_.corrected(), protect_config(registers_));
+  }
 }
 
 int Model::pending_allowed() const {
@@ -1000,6 +1012,7 @@ void Model::apb(uint64_t edge) {
     // FAULT_CLEAR takes a latched rail to OFF
     const bool fault_clear = address == reg::kCtrl && !error && (now->pwdata & reg::kFaultClearBit) != 0 &&
                              (now->pstrb & 1u) != 0;
+    if (fault_clear) protect_.clear_restarts(edge);
     if (fault_clear && rail_ == RailState::kLatched) {
       enter(RailState::kOff, edge, "CTRL.FAULT_CLEAR");
 
@@ -1059,23 +1072,36 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
                                                pending, ull(edge), registers_.any_pending(), ull(commit_edge_),
                                                rail_state_name(rail_)));
 
+    // Restart counter; either value may show within a tick of the clear after WAIT_US in REGULATE
+    const uint32_t restarts = (data >> 8) & 0xFu;
+    const uint64_t tick_period = ((registers_.live(reg::kRefCfg) >> 16) & 0x1FF) + 1;
+    const uint64_t clear_edge = protect_.regulate_clear_edge();
+    checks_.restart_count.score(any_cycle([&](uint64_t cycle) {
+                                  const bool near_clear = clear_edge != 0 && cycle + 1 + tick_period >= clear_edge &&
+                                                          cycle + 1 <= clear_edge + tick_period;
+                                  return protect_.restart_history().at(cycle + 1) == restarts ||
+                                         (near_clear && (restarts == 0 ||
+                                                         protect_.restart_history().at(clear_edge - 1) == restarts));
+                                }),
+                                format("STATUS.HICCUP_COUNT %u at edge %llu, model %d", restarts, ull(edge),
+                                       protect_.restarts()));
+
     // Rail state, adopted where the model could not see the change
     const auto seen = static_cast<RailState>(data & 7u);
+    const bool waiting = (rail_ == RailState::kFaultOff || rail_ == RailState::kHiccupWait) && !wait_predicted();
     const bool settled = edge >= rail_since_ + kReadWindow + 2;
     if (rail_ == RailState::kFault && (seen == RailState::kFaultOff || seen == RailState::kHiccupWait ||
                                        seen == RailState::kLatched)) {
       rail_ = seen;
-    } else if (seen == RailState::kLatched &&
-               (rail_ == RailState::kHiccupWait || rail_ == RailState::kFaultOff)) {
+    } else if (seen == RailState::kLatched && waiting) {
       // A SOFTSTART entry answered by a latch at once moves neither the code
       // nor the stages, so the read is the only sign of it
       resync("rail", format("STATUS shows LATCHED at edge %llu after %s", ull(edge), rail_state_name(rail_)));
       enter(RailState::kLatched, edge, "STATUS read");
     } else if (seen == RailState::kSoftstart &&
-               (rail_ == RailState::kCalibrate || rail_ == RailState::kFault || rail_ == RailState::kFaultOff ||
-                rail_ == RailState::kHiccupWait)) {
-      // The end of calibration, of a shutdown and of a hiccup wait are not
-      // predicted; the read shows the entry
+               (rail_ == RailState::kCalibrate || rail_ == RailState::kFault || waiting)) {
+      // The end of calibration is not predicted, nor a wait whose ticks the
+      // model could not count; the read shows the entry
       resync("rail", format("STATUS shows SOFTSTART at edge %llu", ull(edge)));
       enter(RailState::kSoftstart, edge, "STATUS read");
       release_known_ = false;
@@ -1135,6 +1161,7 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
     follow_log_entry(edge, data);
     const bool valid = (data >> 31) & 1u;
     if (!valid) checks_.cause_log.score(data == 0, format("LOG_ENTRY %08x at edge %llu without VALID", data, ull(edge)));
+    if (valid && static_cast<int>(data & 3u) == kSourceRail) check_rail_entry(edge, data);
     return;
   }
   if (address == reg::kCalStatus) {
@@ -1241,6 +1268,11 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
   if (state == RailState::kOff || state == RailState::kLatched || rail_ == RailState::kOff) done_watch_.drop(cycle);
   if (state == RailState::kCalibrate) done_watch_.start_cause(cycle, "startup");
   progress(format("cycle %llu: rail %s -> %s (%s)", ull(cycle), rail_state_name(rail_), rail_state_name(state), why));
+  const bool fault_state =
+      state == RailState::kFaultOff || state == RailState::kHiccupWait || state == RailState::kLatched;
+  if (!fault_state) protect_.leave_fault_states();
+  if (state == RailState::kOff) protect_.clear_restarts(cycle);
+  if (state == RailState::kSoftstart) softstart_exact_ = false;
   rail_ = state;
   rail_since_ = cycle;
   if (state == RailState::kSoftstart) {
@@ -1271,6 +1303,11 @@ void Model::track_rail(uint64_t edge) {
   const bool stopped = rail_ == RailState::kCalibrate || rail_ == RailState::kFault ||
                        rail_ == RailState::kFaultOff || rail_ == RailState::kHiccupWait;
   if (stopped && (dac != 0 || stages)) {
+    if (wait_predicted() && settled) {
+      checks_.protection.miss(format("cycle %llu: %s left early (%s), wait of %s not over", ull(cycle),
+                                     rail_state_name(rail_), stages ? "stages on" : "code step",
+                                     rail_state_name(rail_)));
+    }
     resync("rail", format("SOFTSTART seen in cycle %llu (%s)", ull(cycle), stages ? "stages on" : "code step"));
     enter(RailState::kSoftstart, cycle, "observed");
     release_known_ = false;
@@ -1285,6 +1322,10 @@ void Model::track_rail(uint64_t edge) {
   const PortSample* ahead = sample(edge + 1);
   const bool stages_down = !stages || (ahead != nullptr && ahead->ps_en == 0);
   if (started && dac == 0 && code_ != 0 && stages_down && settled) {
+    if (rail_ == RailState::kRegulate || softstart_exact_) {
+      checks_.protection.miss(format("cycle %llu: code and stages down in %s with no response predicted", ull(cycle),
+                                     rail_state_name(rail_)));
+    }
     resync("rail", format("left %s in cycle %llu, code and stages down", rail_state_name(rail_), ull(cycle)));
     enter(RailState::kFault, cycle, "code and stages down");
   }
@@ -1362,6 +1403,7 @@ void Model::track_rail(uint64_t edge) {
         checks_.pgood.score(false, format("pgood not high by cycle %llu after REGULATE", ull(cycle)));
       }
     } else if (!now->pgood) {
+      checks_.protection.miss(format("cycle %llu: power good fell in REGULATE with no response predicted", ull(cycle)));
       enter(RailState::kFault, cycle, "power good fell");
       resync("rail", format("left REGULATE in cycle %llu", ull(cycle)));
     } else {
@@ -1373,6 +1415,82 @@ void Model::track_rail(uint64_t edge) {
   ss_done_ = in_service && (ss_done_ || rail_ == RailState::kRegulate || dac == vboot);
   ss_done_history_.record(cycle, ss_done_ ? 1u : 0u);
   stages_before_ = stages;
+}
+
+// Protection
+
+bool Model::wait_predicted() const {
+  const FaultState state = protect_.state();
+  return (state == FaultState::kFaultOff || state == FaultState::kHiccupWait) && protect_.wait_known();
+}
+
+void Model::protect(uint64_t edge) {
+  const PortSample* now = sample(edge);
+  const uint64_t cycle = edge - 1;
+
+  // Rail of cycle t; a soft-start entry seen only at the ports is not timed exactly
+  ProtectCycle rail;
+  rail.cycle = cycle;
+  rail.softstart = rail_ == RailState::kSoftstart && softstart_exact_;
+  rail.regulate = now->pgood && (rail_ == RailState::kRegulate || rail_ == RailState::kSoftstart);
+  rail.hold = rail_ == RailState::kSoftstart && !(release_due_ && edge > release_due_cycle_);
+  rail.tick_known = tick_locked_;
+  rail.tick = tick_now_;
+  const ProtectEvent event = protect_.step(rail, protect_config(registers_));
+  if (event.kind == ProtectEvent::kNone) return;
+
+  // Leave FAULT_OFF or HICCUP_WAIT at this edge
+  if (event.kind == ProtectEvent::kRestart) {
+    if (!wait_predicted() && rail_ != RailState::kFaultOff && rail_ != RailState::kHiccupWait) return;
+    enter(RailState::kSoftstart, edge, "wait over");
+    softstart_exact_ = true;
+    release_known_ = true;
+    held_samples_ = 0;
+    return;
+  }
+
+  // A response: its entries, and the fault state from this edge
+  for (const RailLogEntry& entry : event.entries) {
+    rail_entries_.push_back(entry);
+    while (rail_entries_.size() > 64) rail_entries_.pop_front();
+  }
+  if (event.state == FaultState::kNone) return;
+  check_response(cycle, event.condition);
+  const RailState next = event.state == FaultState::kLatched  ? RailState::kLatched
+                         : event.state == FaultState::kFaultOff ? RailState::kFaultOff
+                                                                : RailState::kHiccupWait;
+  enter(next, edge, event.at_bound ? "restart bound" : "protection response");
+}
+
+// The state changes at edge F+1, and the stages fall at edge F+2
+void Model::check_response(uint64_t rise, int condition) {
+  const PortSample* before = sample(rise + 1);
+  const PortSample* entered = sample(rise + 2);
+  const PortSample* down = sample(rise + 3);
+  if (before == nullptr || entered == nullptr || down == nullptr) return;
+  const bool state_good = !entered->pgood && entered->fault_alert;
+  const bool stages_good = down->ps_en == 0 && down->pwm == 0 && (before->ps_en == 0 || entered->ps_en != 0);
+  checks_.protection.score(state_good && stages_good,
+                           format("cause %d raised in cycle %llu: in cycle F+1 pgood %d alert %d ps_en %02x, in cycle "
+                                  "F+2 ps_en %02x pwm %02x (ps_en %02x in cycle F)",
+                                  kFirstProtectCause + condition, ull(rise), entered->pgood, entered->fault_alert,
+                                  entered->ps_en, down->ps_en, down->pwm, before->ps_en));
+}
+
+// A rail entry in the log must be one that the model raised at least three cycles before
+void Model::check_rail_entry(uint64_t edge, uint32_t data) {
+  const int index = static_cast<int>((data >> 4) & 0xFu);
+  const int cause = static_cast<int>((data >> 8) & 0xFu);
+  const int action = static_cast<int>((data >> 12) & 7u);
+  const int repeats = static_cast<int>((data >> 16) & 0xFFu);
+  bool found = false;
+  for (const RailLogEntry& entry : rail_entries_) {
+    found = found || (entry.cause == cause && entry.index == index && entry.action == action &&
+                      entry.repeats == repeats && entry.raised + 3 <= edge);
+  }
+  checks_.cause_log.score(found, format("LOG_ENTRY %08x at edge %llu: rail cause %d, index %d, action %d, repeats %d "
+                                        "matches no predicted entry (%zu predicted)",
+                                        data, ull(edge), cause, index, action, repeats, rail_entries_.size()));
 }
 
 // Pulse scoring
@@ -1552,7 +1670,8 @@ int Model::report(std::ostream& out) {
                         &checks_.sar_bracket,
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
-                        &checks_.shed_decision, &checks_.status_boost, &checks_.status_boost_armed};
+                        &checks_.shed_decision, &checks_.status_boost, &checks_.status_boost_armed,
+                        &checks_.protection,    &checks_.restart_count};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

@@ -15,6 +15,7 @@
 #include "mrt_loop.h"
 #include "mrt_model.h"
 #include "mrt_pick.h"
+#include "mrt_protect.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
 #include "mrt_shed.h"
@@ -115,6 +116,8 @@ class Model : public ReferenceModel {
     Check shed_decision{"shed_decision"};
     Check status_boost{"status_boost"};
     Check status_boost_armed{"status_boost_armed"};
+    Check protection{"protection"};
+    Check restart_count{"restart_count"};
   };
 
   ModelOptions options_;
@@ -243,6 +246,15 @@ class Model : public ReferenceModel {
   ValueHistory boost_armed_history_;
   bool ss_done_ = false;
   void track_rail(uint64_t edge);
+
+  // Protection responses and the waits of the fault states
+  ProtectionModel protect_;
+  bool softstart_exact_ = false;
+  std::deque<RailLogEntry> rail_entries_;
+  void protect(uint64_t edge);
+  void check_response(uint64_t rise, int condition);
+  void check_rail_entry(uint64_t edge, uint32_t data);
+  bool wait_predicted() const;
   void enter(RailState state, uint64_t cycle, const char* why);
   uint32_t tick_step(uint32_t code) const;
 

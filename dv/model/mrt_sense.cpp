@@ -81,6 +81,7 @@ bool SenseModel::offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& s
   for (int phase = 0; phase < kNumPhases; ++phase) {
     const int64_t difference = static_cast<int64_t>(samples[phase] & 0x3FF) - config.offset[phase];
     current[phase] = wrap((difference * config.gain[phase]) >> kCorrectShift, kCurrentBits);
+    corrected_[phase] = static_cast<int>(current[phase]);
     const uint64_t flag_edge = cycle + kLimitEdge + static_cast<uint64_t>(phase);
     const bool over = current[phase] > config.oc_phase_limit;
     const bool valley = config.valley_enable && current[phase] > config.valley_limit;

@@ -61,6 +61,7 @@ class SenseModel {
   const ValueHistory& filtered_history(int phase) const { return filtered_history_[phase]; }
   const ValueHistory& total_history() const { return total_history_; }
   uint64_t sets() const { return sets_; }
+  const std::array<int, kNumPhases>& corrected() const { return corrected_; }
 
  private:
   bool accepted_ = false;
@@ -69,6 +70,7 @@ class SenseModel {
   std::array<int64_t, kNumPhases> filter_{};
   std::array<int64_t, kNumPhases> share_{};
   int total_ = 0;
+  std::array<int, kNumPhases> corrected_{};
   std::array<ValueHistory, kNumPhases> balance_history_{};
   std::array<ValueHistory, kNumPhases> limit_history_{};
   std::array<ValueHistory, kNumPhases> valley_history_{};

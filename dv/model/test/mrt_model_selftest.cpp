@@ -8,6 +8,7 @@
 #include "mrt_loop.h"
 #include "mrt_model.h"
 #include "mrt_pick.h"
+#include "mrt_protect.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
 #include "mrt_shed.h"
@@ -400,6 +401,118 @@ void shed_cancel() {
   expect(again.scored() == 3 && again.misses() == 0, "a second shed 20 ticks after the cancel is due");
 }
 
+// Cycles from..to of the rail in one state; returns the first event and its cycle
+struct ProtectRun {
+  mrt::ProtectEvent event;
+  uint64_t cycle = 0;
+};
+
+ProtectRun run_protect(mrt::ProtectionModel& model, const mrt::ProtectConfig& config, uint64_t from, uint64_t to,
+                       bool regulate) {
+  for (uint64_t cycle = from; cycle <= to; ++cycle) {
+    mrt::ProtectCycle now;
+    now.cycle = cycle;
+    now.regulate = regulate;
+    now.tick_known = true;
+    now.tick = cycle % 400 == 0;
+    mrt::ProtectEvent event = model.step(now, config);
+    if (event.kind != mrt::ProtectEvent::kNone) return {event, cycle};
+  }
+  return {};
+}
+
+// The example of the Protection section: OV_CFG.COUNT 2, shutdown, samples registered at edges 1000 and 1016
+void protection() {
+  mrt::ProtectConfig config;
+  config.ov_count = 2;
+  config.ov_threshold = 60;
+  config.ov_response = mrt::Response::kShutdown;
+  config.wait_us = 2;
+  config.restart_max = 1;
+  mrt::ProtectionModel model;
+  model.error_sample(1001, -61, config);
+  ProtectRun run = run_protect(model, config, 990, 1016, true);
+  expect(run.event.kind == mrt::ProtectEvent::kNone, "one sample below -THRESHOLD with COUNT 2 takes no response");
+  model.error_sample(1017, -70, config);
+  run = run_protect(model, config, 1017, 1100, true);
+  expect(run.cycle == 1017 && run.event.state == mrt::FaultState::kFaultOff,
+         "the count reaches 2 at edge 1017, which is F, and FAULT_OFF applies from edge 1018");
+  const bool entry = run.event.entries.size() == 1 && run.event.entries[0].cause == 9 &&
+                     run.event.entries[0].index == 0 && run.event.entries[0].action == mrt::kActionShutdown &&
+                     run.event.entries[0].repeats == 1 && run.event.entries[0].raised == 1017;
+  expect(entry, "the entry is cause 9, index 0, action shutdown, repeat 1, raised in cycle 1017");
+  expect(model.restarts() == 1 && model.restart_history().at(1018) == 1 && model.restart_history().at(1017) == 0,
+         "the shutdown counts as a restart from edge 1018");
+
+  // Ticks in cycles 1200 and 1600 count from the edges after them, and a sample clears the flag at edge 1501
+  model.error_sample(1501, 0, config);
+  run = run_protect(model, config, 1018, 3000, false);
+  expect(run.event.kind == mrt::ProtectEvent::kRestart && run.cycle == 1601,
+         "with WAIT_US 2 and the flag clear from 1501, SOFTSTART follows at edge 1602 (last wait cycle " +
+             std::to_string(run.cycle) + ")");
+
+  // The second shutdown finds the counter at MAX 1 and latches
+  model.error_sample(1700, -70, config);
+  model.error_sample(1716, -70, config);
+  run = run_protect(model, config, 1602, 1800, true);
+  const bool latched = run.cycle == 1716 && run.event.state == mrt::FaultState::kLatched && run.event.at_bound &&
+                       run.event.entries.size() == 2 && run.event.entries[0].action == mrt::kActionLatch &&
+                       run.event.entries[1].cause == 14 && run.event.entries[1].index == 0 &&
+                       run.event.entries[1].action == mrt::kActionLatch && run.event.entries[1].repeats == 1;
+  expect(latched, "a shutdown at the bound latches and logs cause 9 with action latch, then cause 14");
+
+  // A flag that stays high holds FAULT_OFF past WAIT_US
+  mrt::ProtectionModel held;
+  held.error_sample(1001, -61, config);
+  held.error_sample(1017, -61, config);
+  run_protect(held, config, 1017, 1017, true);
+  held.error_sample(2001, 0, config);
+  run = run_protect(held, config, 1018, 3000, false);
+  expect(run.event.kind == mrt::ProtectEvent::kRestart && run.cycle == 2001,
+         "a flag clear only from edge 2001 holds FAULT_OFF until edge 2002 (last wait cycle " +
+             std::to_string(run.cycle) + ")");
+
+  // Hiccup waits for the ticks alone
+  mrt::ProtectionModel hiccup;
+  config.ov_response = mrt::Response::kHiccup;
+  hiccup.error_sample(1001, -61, config);
+  hiccup.error_sample(1017, -61, config);
+  run = run_protect(hiccup, config, 1017, 1017, true);
+  expect(run.event.state == mrt::FaultState::kHiccupWait, "the hiccup response enters HICCUP_WAIT");
+  run = run_protect(hiccup, config, 1018, 3000, false);
+  expect(run.event.kind == mrt::ProtectEvent::kRestart && run.cycle == 1601,
+         "HICCUP_WAIT leaves at edge 1602 with the flag still high");
+
+  // Undervoltage counts only in REGULATE, and log only changes no state
+  mrt::ProtectionModel log;
+  config.uv_count = 1;
+  config.uv_response = mrt::Response::kLog;
+  log.error_sample(1001, 300, config);
+  mrt::ProtectCycle softstart;
+  softstart.cycle = 1001;
+  softstart.softstart = true;
+  expect(log.step(softstart, config).kind == mrt::ProtectEvent::kNone, "undervoltage does not count in SOFTSTART");
+  run = run_protect(log, config, 1002, 1002, true);
+  expect(run.event.kind == mrt::ProtectEvent::kResponse && run.event.state == mrt::FaultState::kNone &&
+             run.event.entries.size() == 1 && run.event.entries[0].cause == 10 &&
+             run.event.entries[0].action == mrt::kActionLogged,
+         "undervoltage rises in the first REGULATE cycle and is logged with action logged");
+
+  // Per-phase overcurrent: phases 3 and 5 over 40.0 A, COUNT 2, sets accepted in cycles 100 and 130
+  mrt::ProtectionModel current;
+  config.oc_phase_count = 2;
+  config.oc_phase_response = mrt::Response::kLatch;
+  std::array<int, mrt::kNumPhases> amps{};
+  amps[3] = 401;
+  amps[5] = 401;
+  current.sense_set(100, amps, config);
+  current.sense_set(130, amps, config);
+  run = run_protect(current, config, 100, 200, true);
+  expect(run.cycle == 130 + 4 + 3 && run.event.entries.size() == 1 && run.event.entries[0].cause == 11 &&
+             run.event.entries[0].index == 3 && run.event.state == mrt::FaultState::kLatched,
+         "phase 3 completes the count at v + 4 + 3, so ps_en falls from v + 6 + 3, logged with index 3");
+}
+
 void register_file() {
   mrt::RegisterFile registers;
   expect(registers.write(mrt::reg::kStatus, 1, 0xF), "write to a read-only register is an error");
@@ -520,6 +633,8 @@ int main() {
   current_sense();
   std::printf("model self-test: shed cancel\n");
   shed_cancel();
+  std::printf("model self-test: protection\n");
+  protection();
   std::printf("model self-test: register file\n");
   register_file();
   std::printf("model self-test: quiet trace\n");
