@@ -1272,7 +1272,10 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
       state == RailState::kFaultOff || state == RailState::kHiccupWait || state == RailState::kLatched;
   if (!fault_state) protect_.leave_fault_states();
   if (state == RailState::kOff) protect_.clear_restarts(cycle);
-  if (state == RailState::kSoftstart) softstart_exact_ = false;
+  if (state == RailState::kSoftstart) {
+    softstart_exact_ = false;
+    softstart_counted_ = false;
+  }
   rail_ = state;
   rail_since_ = cycle;
   if (state == RailState::kSoftstart) {
@@ -1300,8 +1303,8 @@ void Model::track_rail(uint64_t edge) {
   tick_now_ = tick_now;
 
   // Leaving a stopped state shows as a code step or enabled stages
-  const bool stopped = rail_ == RailState::kCalibrate || rail_ == RailState::kFault ||
-                       rail_ == RailState::kFaultOff || rail_ == RailState::kHiccupWait;
+  const bool waiting = rail_ == RailState::kFaultOff || rail_ == RailState::kHiccupWait;
+  const bool stopped = rail_ == RailState::kCalibrate || rail_ == RailState::kFault || (waiting && settled);
   if (stopped && (dac != 0 || stages)) {
     if (wait_predicted() && settled) {
       checks_.protection.miss(format("cycle %llu: %s left early (%s), wait of %s not over", ull(cycle),
@@ -1431,7 +1434,9 @@ void Model::protect(uint64_t edge) {
   // Rail of cycle t; a soft-start entry seen only at the ports is not timed exactly
   ProtectCycle rail;
   rail.cycle = cycle;
-  rail.softstart = rail_ == RailState::kSoftstart && softstart_exact_;
+  rail.softstart = rail_ == RailState::kSoftstart;
+  rail.untimed = rail.softstart && !softstart_exact_ && !softstart_counted_;
+  if (rail.softstart) softstart_counted_ = true;
   rail.regulate = now->pgood && (rail_ == RailState::kRegulate || rail_ == RailState::kSoftstart);
   rail.hold = rail_ == RailState::kSoftstart && !(release_due_ && edge > release_due_cycle_);
   rail.tick_known = tick_locked_;
@@ -1485,7 +1490,7 @@ void Model::check_rail_entry(uint64_t edge, uint32_t data) {
   const int repeats = static_cast<int>((data >> 16) & 0xFFu);
   bool found = false;
   for (const RailLogEntry& entry : rail_entries_) {
-    found = found || (entry.cause == cause && entry.index == index && entry.action == action &&
+    found = found || (entry.cause == cause && (entry.index == index || entry.index < 0) && entry.action == action &&
                       entry.repeats == repeats && entry.raised + 3 <= edge);
   }
   checks_.cause_log.score(found, format("LOG_ENTRY %08x at edge %llu: rail cause %d, index %d, action %d, repeats %d "

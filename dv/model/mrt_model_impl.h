@@ -250,6 +250,7 @@ class Model : public ReferenceModel {
   // Protection responses and the waits of the fault states
   ProtectionModel protect_;
   bool softstart_exact_ = false;
+  bool softstart_counted_ = false;
   std::deque<RailLogEntry> rail_entries_;
   void protect(uint64_t edge);
   void check_response(uint64_t rise, int condition);

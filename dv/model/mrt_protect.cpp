@@ -224,6 +224,18 @@ ProtectEvent ProtectionModel::step(const ProtectCycle& now, const ProtectConfig&
   const uint32_t rising = counting & ~counting_before_;
   counting_before_ = counting;
   if (rising == 0) return event;
+  if (now.untimed) {
+    for (int condition = 0; condition < kConditionCount; ++condition) {
+      if (((rising >> condition) & 1u) == 0) continue;
+      RailLogEntry entry;
+      entry.cause = kFirstProtectCause + condition;
+      entry.index = condition == kPhaseOvercurrent ? -1 : 0;
+      entry.action = action_of(config.response(condition));
+      event.entries.push_back(entry);
+    }
+    event.kind = ProtectEvent::kResponse;
+    return event;
+  }
 
   // The strongest response of the rising conditions is taken, latch first
   Response taken = Response::kLog;

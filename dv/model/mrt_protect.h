@@ -52,6 +52,7 @@ struct ProtectConfig {
 
 ProtectConfig protect_config(const RegisterFile& registers);
 
+// An entry raised at cycle 0 has no known cycle, and index -1 matches any phase
 struct RailLogEntry {
   uint64_t raised = 0;
   int index = 0;
@@ -69,6 +70,11 @@ struct ProtectCycle {
   bool softstart = false;
   bool regulate = false;
   bool hold = false;  // the soft-start hold masks overvoltage
+
+  // First cycle of a soft-start whose entry was seen late: a condition that
+  // counts now rose at an unknown cycle, so it is logged untimed and the rail
+  // is left to the ports
+  bool untimed = false;
   bool tick_known = false;
   bool tick = false;
 };
