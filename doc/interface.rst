@@ -739,32 +739,52 @@ limit.
 Boost
 ~~~~~
 
-Boost is evaluated at edge E0+1 of each sample. It sets when e > ON and boost
-is armed, clears when e < OFF and holds in between. With OFF above ON a
-sample that is above ON and below OFF sets boost. It is cleared at any edge
-while BOOST_CFG.EN is 0 or the rail is not in REGULATE. The sample that sets
-boost still adds its KI x e, because the freeze takes effect from the next
-sample. The soft-start hold works the other way round: the sample that
-releases it is still frozen. While boost is high the integrator is frozen,
-every shed phase is added, and the sequencer starts each phase once without
-waiting for a trigger (see Phase sequencer, Boost starts).
+Boost and its arming state are registers of the voltage loop. STATUS.BOOST
+and STATUS.BOOST_ARMED show them with the same timing, and *armed in cycle n*
+means the arming state registered at edge n or earlier. A cycle t is
+*saturated* when triggers were registered at both edge t and edge t-3, that
+is, when the loop triggers as fast as the hold-off allows.
 
-Boost is armed after reset. A sample with e < -ON disarms it, and it is armed
-again by the sample that completes a run of (SETTLE + 4) x 16 samples in a
-row, each taken with boost low and with -B <= e <= B, where B is the smaller
-of ON and OFF. A sample taken with boost high, or outside that band, starts
-the run afresh. Arming is evaluated at edge E0+1 like boost, in every rail
-state. With SETTLE at 0 and samples 16 cycles apart the run takes 64 samples,
-2.56 us.
+Boost is evaluated at edge E0+1 of each sample. It sets when e > ON, boost is
+armed in cycle E0 and cycle E0 is not saturated. It clears when e < OFF and
+holds in between. With OFF above ON a sample that is above ON and below OFF
+sets boost. Boost is cleared at any edge while BOOST_CFG.EN is 0 or the rail
+is not in REGULATE. The sample that sets boost still adds its KI x e, because
+the freeze takes effect from the next sample. The soft-start hold works the
+other way round: the sample that releases it is still frozen. While boost is
+high the integrator is frozen, every shed phase is added, and the sequencer
+starts each phase once without waiting for a trigger (see Phase sequencer,
+Boost starts).
 
-While the load keeps rising, boost can set again on each new dip. Once the
-output has overshot by more than ON, the recovery is left to the loop until
-the error has settled within the band. Without this rule a boost that sets on
-the dip after its own overshoot starts every phase together again, and the
-rail can be held in a cycle of dips and overshoots at a constant load. The run
-has a floor of 64 samples, and the band never reaches past ON, at every
-setting for the same reason. With ON or OFF at 0 the band is e = 0 alone, so
-boost is in practice armed only once after reset.
+Boost is armed after reset. The arming state and the run described below
+change at two kinds of edge:
+
+* At edge t+1 after a saturated cycle t, boost is disarmed and the run is
+  set to 0. This takes precedence over the sample rules when t is E0.
+* At edge E0+1 of each sample, a sample with e < -ON disarms boost.
+  Otherwise the sample that completes a run of (SETTLE + 4) x 16 samples in a
+  row arms it. Each sample of the run is taken with boost low and with
+  -B <= e <= B, where B is the smaller of ON and OFF. A sample taken with
+  boost high, or outside that band, sets the run to 0.
+
+Arming is evaluated in every rail state. With SETTLE at 0 and samples 16
+cycles apart the run takes 64 samples, 2.56 us. Boost, once set, is not
+cleared by a disarm.
+
+Boost is meant for a load that rises faster than the loop follows but slower
+than a step, such as a ramp over a few microseconds. While the load keeps
+rising, boost can set again on each new dip. On a fast step the loop
+saturates within a few cycles of the first large sample and already starts
+the phases as fast as it can. A boost on top of that would start every
+remaining phase as well (at 300 kHz a boost start adds about 16.6 A per phase),
+so a saturated loop disarms boost until the error has settled. Once the output
+has overshot by more than ON, the recovery is also left to the loop until the
+error has settled within the band. Without this rule a boost that sets on the
+dip after its own overshoot starts every phase together again, and the rail
+can be held in a cycle of dips and overshoots at a constant load. The run has
+a floor of 64 samples, and the band never reaches past ON, at every setting
+for the same reason. With ON or OFF at 0 the band is e = 0 alone, so boost is
+in practice armed only once after reset.
 
 Overvoltage and undervoltage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -813,7 +833,7 @@ stages still disabled) every ``ps_en_o`` is low.
 Boost starts
 ~~~~~~~~~~~~
 
-On a large load step, boost starts every phase once, at the same time, and
+When boost sets, it starts every phase once, at the same time, and
 constant-on-time operation continues from there while boost still holds.
 Boost in cycle n is the voltage loop's boost state in cycle n, that is the
 value registered at edge n or earlier (see Voltage loop, Boost) and shown in
