@@ -74,6 +74,8 @@ void LoopModel::reset() {
   ramp1_gain_before_ = LoopConfig{}.ramp1_gain;
   trigger_ = false;
   trigger_before_ = false;
+  trigger_second_ = false;
+  trigger_third_ = false;
   trigger_from_sample_ = false;
 }
 
@@ -131,9 +133,9 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
     // Frozen by boost or by the soft-start hold of the sample's own cycle, so
     // the sample that releases the hold does not integrate
     integ_in1_next = (boost_ || !cycle.running) ? 0 : int64_t{config.ki} * error;
-    // A sample above ON sets boost even when OFF is above it
+    // A sample above ON sets boost even when OFF is above it, but not in a saturated cycle
     if (error < config.boost_off) boost_next = false;
-    if (error > config.boost_on && boost_armed_) boost_next = true;
+    if (error > config.boost_on && boost_armed_ && !saturated()) boost_next = true;
   }
   if (!config.boost_enable || !cycle.regulate) boost_next = false;
 
@@ -149,6 +151,12 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
     } else if (!boost_ && in_band && settle_run_next >= (config.boost_settle + 4) * 16) {
       boost_armed_next = true;
     }
+  }
+
+  // A saturated loop disarms boost and restarts the run, before any sample rule
+  if (saturated()) {
+    boost_armed_next = false;
+    settle_run_next = 0;
   }
 
   // Rail not running clears the state
@@ -181,6 +189,8 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
   a2_ = a2_next;
   ramp_ = ramp_next;
   ramp1_gain_before_ = config.ramp1_gain;
+  trigger_third_ = trigger_second_;
+  trigger_second_ = trigger_before_;
   trigger_before_ = trigger_;
   trigger_ = trigger;
   return trigger;

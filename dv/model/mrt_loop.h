@@ -53,6 +53,9 @@ class LoopModel {
   bool boost_armed() const { return boost_armed_; }
   bool trigger() const { return trigger_; }
   bool held_off() const { return trigger_ || trigger_before_; }
+
+  // Triggers registered at both edge t and edge t-3
+  bool saturated() const { return trigger_ && trigger_third_; }
   int64_t integrator() const { return integrator_; }
 
   // Trigger caused by a new PID output: the edge that registered its sample
@@ -93,6 +96,8 @@ class LoopModel {
   // Triggers registered at the last two edges
   bool trigger_ = false;
   bool trigger_before_ = false;
+  bool trigger_second_ = false;
+  bool trigger_third_ = false;
   bool trigger_from_sample_ = false;
   uint64_t trigger_sample_edge_ = 0;
 };

@@ -152,7 +152,8 @@ void boost_rules() {
 }
 
 // A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
-// within the smaller of ON and OFF with boost low arm it again
+// within the smaller of ON and OFF with boost low arm it again. The stages
+// are held off so that no trigger saturates the loop.
 void boost_arming() {
   mrt::LoopModel loop;
   mrt::LoopConfig config;
@@ -160,7 +161,7 @@ void boost_arming() {
   config.boost_off = 10;
   config.boost_settle = 1;
   mrt::LoopCycle cycle;
-  cycle.running = true;
+  cycle.running = false;
   cycle.regulate = true;
   cycle.sample_valid = true;
   auto sample = [&](int error) {
@@ -216,6 +217,58 @@ void boost_arming() {
   expect(loop.boost_armed(), "64 samples at -10 arm boost again");
   sample(20);
   expect(loop.boost(), "e = 20 above ON 10 sets boost although it is below OFF 30");
+}
+
+// A sample of 500 registered at edge 0 gives u = 500 at edge 3. The ramp is
+// at its floor of -40 by then, so triggers follow at edges 3, 6, 9 and 12,
+// cycle 6 is the first with triggers at edges t and t-3, and edge 7 disarms boost.
+void boost_saturation() {
+  mrt::LoopConfig config;
+  config.kp = 256;
+  config.ki = 0;
+  config.boost_on = 600;
+  config.boost_off = 300;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = true;
+  auto run_to = [&](mrt::LoopModel& loop, int last, std::string* pattern) {
+    int disarm_edge = -1;
+    for (int edge = 1; edge <= last; ++edge) {
+      cycle.sample_valid = edge == 1;
+      cycle.sample = 500;
+      const bool trigger = loop.step(config, cycle);
+      if (pattern != nullptr) *pattern += trigger ? 'T' : '.';
+      if (!loop.boost_armed() && disarm_edge < 0) disarm_edge = edge;
+    }
+    return disarm_edge;
+  };
+  mrt::LoopModel loop;
+  std::string pattern = ".";
+  const int disarm_edge = run_to(loop, 12, &pattern);
+  expect(pattern == "...T..T..T..T", "triggers at edges 3, 6, 9 and 12 (" + pattern + ")");
+  expect(disarm_edge == 7, "edge 7, after the saturated cycle 6, disarms boost (edge " + std::to_string(disarm_edge) +
+                               ")");
+
+  // A sample above ON registered at edge 6, a saturated cycle, does not set boost
+  mrt::LoopModel again;
+  run_to(again, 5, nullptr);
+  expect(again.boost_armed() && !again.saturated(), "cycle 5 is not saturated and boost is still armed");
+  mrt::LoopModel third;
+  run_to(third, 6, nullptr);
+  expect(third.saturated() && third.boost_armed(), "cycle 6 is saturated, and boost stays armed until edge 7");
+  cycle.sample_valid = true;
+  cycle.sample = 700;
+  third.step(config, cycle);
+  expect(!third.boost() && !third.boost_armed(),
+         "e = 700 above ON in saturated cycle 6 sets no boost, and edge 7 disarms it");
+
+  // A settled error arms it again after 64 samples with SETTLE 0
+  cycle.running = false;
+  cycle.sample = 0;
+  for (int index = 0; index < 63; ++index) third.step(config, cycle);
+  expect(!third.boost_armed(), "63 samples at 0 with no trigger leave boost disarmed");
+  third.step(config, cycle);
+  expect(third.boost_armed(), "the 64th arms it");
 }
 
 // One start per phase per boost episode, then starts on request only
@@ -626,6 +679,7 @@ int main() {
   trigger_hold_off();
   boost_rules();
   boost_arming();
+  boost_saturation();
   std::printf("model self-test: boost picks\n");
   boost_picks();
   release_sample();
