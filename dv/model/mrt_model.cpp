@@ -660,6 +660,7 @@ void Model::step(uint64_t edge) {
   }
 
   track_rail(edge);
+  protect_.settle(edge, protect_config(registers_));
   protect(edge);
 
   // Add and shed decisions against the stage enables
@@ -928,7 +929,7 @@ void Model::offer_sense_set(uint64_t edge) {
   if (now == nullptr || !now->isns_valid) return;
   const uint32_t active = next != nullptr ? next->ps_en : 0;
   if (sense_.offer(edge - 1, now->isns_sample, active, sense_config(registers_))) {
-    protect_.sense_set(edge - 1, sense_.corrected(), protect_config(registers_));
+    protect_.sense_set(edge - 1, sense_.corrected());
   }
 }
 

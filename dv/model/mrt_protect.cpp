@@ -100,6 +100,7 @@ void ProtectionModel::reset() {
     phase_reached_history_[phase].clear();
     phase_reached_history_[phase].record(0, 0);
   }
+  pending_sets_.clear();
   counting_before_ = 0;
   state_ = FaultState::kNone;
   wait_ticks_ = 0;
@@ -128,19 +129,37 @@ void ProtectionModel::temperature_sample(uint64_t edge, int temperature, const P
   flag_history_[kOverTemperature].record(edge, over_temperature_ ? 1u : 0u);
 }
 
-void ProtectionModel::sense_set(uint64_t cycle, const std::array<int, kNumPhases>& current,
-                                const ProtectConfig& config) {
-  int sum = 0;
-  for (int phase = 0; phase < kNumPhases; ++phase) {
-    const bool over = current[phase] > config.oc_phase_limit;
-    phase_count_[phase] = advance(phase_count_[phase], over);
-    const uint64_t edge = cycle + 4 + static_cast<uint64_t>(phase);
-    phase_flag_history_[phase].record(edge, over ? 1u : 0u);
-    phase_reached_history_[phase].record(edge, phase_count_[phase] >= needed(config.oc_phase_count) ? 1u : 0u);
-    sum += current[phase];
+void ProtectionModel::sense_set(uint64_t cycle, const std::array<int, kNumPhases>& current) {
+  PendingSet set;
+  set.cycle = cycle;
+  set.current = current;
+  pending_sets_.push_back(set);
+}
+
+void ProtectionModel::settle(uint64_t edge, const ProtectConfig& config) {
+  while (!pending_sets_.empty()) {
+    PendingSet& set = pending_sets_.front();
+
+    // Phase p at v+4+p
+    while (set.next_phase < kNumPhases && set.cycle + 4 + static_cast<uint64_t>(set.next_phase) <= edge) {
+      const int phase = set.next_phase++;
+      const bool over = set.current[phase] > config.oc_phase_limit;
+      phase_count_[phase] = advance(phase_count_[phase], over);
+      const uint64_t flag_edge = set.cycle + 4 + static_cast<uint64_t>(phase);
+      phase_flag_history_[phase].record(flag_edge, over ? 1u : 0u);
+      phase_reached_history_[phase].record(flag_edge,
+                                           phase_count_[phase] >= needed(config.oc_phase_count) ? 1u : 0u);
+    }
+
+    // The sum of all eight at v+12
+    if (set.cycle + 12 > edge) return;
+    int sum = 0;
+    for (int amps : set.current) sum += amps;
+    total_count_ = advance(total_count_, sum > config.oc_total_limit);
+    flag_history_[kTotalOvercurrent].record(set.cycle + 12,
+                                            total_count_ >= needed(config.oc_total_count) ? 1u : 0u);
+    pending_sets_.pop_front();
   }
-  total_count_ = advance(total_count_, sum > config.oc_total_limit);
-  flag_history_[kTotalOvercurrent].record(cycle + 12, total_count_ >= needed(config.oc_total_count) ? 1u : 0u);
 }
 
 uint32_t ProtectionModel::phase_flags(uint64_t cycle) const {

@@ -100,8 +100,12 @@ class ProtectionModel {
   void error_sample(uint64_t edge, int error, const ProtectConfig& config);
   void temperature_sample(uint64_t edge, int temperature, const ProtectConfig& config);
 
-  // A current-sense set accepted in cycle v with its corrected samples
-  void sense_set(uint64_t cycle, const std::array<int, kNumPhases>& current, const ProtectConfig& config);
+  // A current-sense set accepted in cycle v with its corrected samples. Each
+  // comparison waits for the edge that registers its flag, and takes the
+  // limit in force then, so that a limit committed while the set is worked
+  // counts from the flags still to come.
+  void sense_set(uint64_t cycle, const std::array<int, kNumPhases>& current);
+  void settle(uint64_t edge, const ProtectConfig& config);
 
   // Condition flags, and the per-phase overcurrent flags, as they stand in a cycle
   uint32_t flags(uint64_t cycle) const;
@@ -130,6 +134,13 @@ class ProtectionModel {
   std::array<ValueHistory, kConditionCount> flag_history_{};
   std::array<ValueHistory, kNumPhases> phase_flag_history_{};
   std::array<ValueHistory, kNumPhases> phase_reached_history_{};
+
+  struct PendingSet {
+    uint64_t cycle = 0;
+    std::array<int, kNumPhases> current{};
+    int next_phase = 0;
+  };
+  std::deque<PendingSet> pending_sets_;
 
   uint32_t counting_before_ = 0;
   FaultState state_ = FaultState::kNone;

@@ -468,6 +468,7 @@ ProtectRun run_protect(mrt::ProtectionModel& model, const mrt::ProtectConfig& co
     now.regulate = regulate;
     now.tick_known = true;
     now.tick = cycle % 400 == 0;
+    model.settle(cycle, config);
     mrt::ProtectEvent event = model.step(now, config);
     if (event.kind != mrt::ProtectEvent::kNone) return {event, cycle};
   }
@@ -558,12 +559,30 @@ void protection() {
   std::array<int, mrt::kNumPhases> amps{};
   amps[3] = 401;
   amps[5] = 401;
-  current.sense_set(100, amps, config);
-  current.sense_set(130, amps, config);
+  current.sense_set(100, amps);
+  current.sense_set(130, amps);
   run = run_protect(current, config, 100, 200, true);
   expect(run.cycle == 130 + 4 + 3 && run.event.entries.size() == 1 && run.event.entries[0].cause == 11 &&
              run.event.entries[0].index == 3 && run.event.state == mrt::FaultState::kLatched,
          "phase 3 completes the count at v + 4 + 3, so ps_en falls from v + 6 + 3, logged with index 3");
+
+  // Total overcurrent of 50.0 A against a limit lowered from 300.0 A to 25.0 A
+  // at edge 1010, after the set of cycle 1000 was accepted but before its
+  // total registers at v + 12, with COUNT 1 and shutdown
+  mrt::ProtectionModel total;
+  config.oc_total_count = 1;
+  config.oc_total_response = mrt::Response::kShutdown;
+  config.oc_total_limit = 3000;
+  amps.fill(0);
+  amps[0] = 500;
+  config.oc_phase_limit = 4095;
+  total.sense_set(1000, amps);
+  run = run_protect(total, config, 1000, 1009, true);
+  config.oc_total_limit = 250;
+  run = run_protect(total, config, 1010, 1100, true);
+  expect(run.cycle == 1012 && run.event.entries.size() == 1 && run.event.entries[0].cause == 12 &&
+             run.event.state == mrt::FaultState::kFaultOff,
+         "the total of the set of cycle 1000 is judged at v + 12 against the limit in force then");
 }
 
 void register_file() {
