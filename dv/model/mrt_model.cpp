@@ -643,7 +643,10 @@ void Model::step(uint64_t edge) {
   // Sequencer pick of cycle `edge`, scored against the starts two edges on
   sequence(edge, trigger);
 
-  // Commit applies, the current-sense set of cycle t, then the APB transfer of this edge
+  // Current-sense flags of this edge with the limits of cycle t, then commit
+  // applies, the current-sense set of cycle t and the APB transfer of this edge
+  sense_.settle(edge, sense_config(registers_));
+  protect_.settle(edge, protect_config(registers_));
   apply_commits(edge);
   offer_sense_set(edge);
   apb(edge);
@@ -660,7 +663,6 @@ void Model::step(uint64_t edge) {
   }
 
   track_rail(edge);
-  protect_.settle(edge, protect_config(registers_));
   protect(edge);
 
   // Add and shed decisions against the stage enables

@@ -63,6 +63,7 @@ void SenseModel::reset() {
   }
   total_history_.clear();
   total_history_.record(0, 0);
+  flags_next_ = kNumPhases;
 }
 
 bool SenseModel::in_flight(uint64_t cycle) const {
@@ -76,18 +77,15 @@ bool SenseModel::offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& s
   last_cycle_ = cycle;
   ++sets_;
 
-  // Correct each sample and check it against the phase and valley limits
+  // Correct each sample; settle() checks it against the phase and valley limits
   std::array<int64_t, kNumPhases> current{};
   for (int phase = 0; phase < kNumPhases; ++phase) {
     const int64_t difference = static_cast<int64_t>(samples[phase] & 0x3FF) - config.offset[phase];
     current[phase] = wrap((difference * config.gain[phase]) >> kCorrectShift, kCurrentBits);
     corrected_[phase] = static_cast<int>(current[phase]);
-    const uint64_t flag_edge = cycle + kLimitEdge + static_cast<uint64_t>(phase);
-    const bool over = current[phase] > config.oc_phase_limit;
-    const bool valley = config.valley_enable && current[phase] > config.valley_limit;
-    limit_history_[phase].record(flag_edge, over ? 1u : 0u);
-    valley_history_[phase].record(flag_edge, valley ? 1u : 0u);
   }
+  flags_cycle_ = cycle;
+  flags_next_ = 0;
 
   // Filter every phase and average over the active ones
   int64_t total = 0;
@@ -115,6 +113,17 @@ bool SenseModel::offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& s
     balance_history_[phase].record(cycle + kBalanceEdge + static_cast<uint64_t>(phase), as_word(balance));
   }
   return true;
+}
+
+void SenseModel::settle(uint64_t edge, const SenseConfig& config) {
+  while (flags_next_ < kNumPhases && flags_cycle_ + kLimitEdge + static_cast<uint64_t>(flags_next_) <= edge) {
+    const int phase = flags_next_++;
+    const uint64_t flag_edge = flags_cycle_ + kLimitEdge + static_cast<uint64_t>(phase);
+    const bool over = corrected_[phase] > config.oc_phase_limit;
+    const bool valley = config.valley_enable && corrected_[phase] > config.valley_limit;
+    limit_history_[phase].record(flag_edge, over ? 1u : 0u);
+    valley_history_[phase].record(flag_edge, valley ? 1u : 0u);
+  }
 }
 
 int SenseModel::balance_at(int phase, uint64_t cycle) const { return as_int(balance_history_[phase].at(cycle)); }

@@ -44,6 +44,9 @@ class SenseModel {
   bool offer(uint64_t cycle, const std::array<uint32_t, kNumPhases>& samples, uint32_t active,
              const SenseConfig& config);
 
+  // Overcurrent and valley flags registered at this edge, against the limits of the cycle before
+  void settle(uint64_t edge, const SenseConfig& config);
+
   // Cycle of the last accepted set, and whether one is still being worked
   bool any_accepted() const { return accepted_; }
   uint64_t last_accepted() const { return last_cycle_; }
@@ -71,6 +74,8 @@ class SenseModel {
   std::array<int64_t, kNumPhases> share_{};
   int total_ = 0;
   std::array<int, kNumPhases> corrected_{};
+  uint64_t flags_cycle_ = 0;
+  int flags_next_ = kNumPhases;
   std::array<ValueHistory, kNumPhases> balance_history_{};
   std::array<ValueHistory, kNumPhases> limit_history_{};
   std::array<ValueHistory, kNumPhases> valley_history_{};

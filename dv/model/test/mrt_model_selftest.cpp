@@ -362,6 +362,7 @@ void current_sense() {
   expect(!sense.offer(126, samples, 0xFF, config), "a set 26 cycles after the last is ignored");
   config.oc_phase_limit = 99;
   expect(sense.offer(127, samples, 0xFF, config), "a set 27 cycles after the last is accepted");
+  for (uint64_t edge = 127; edge <= 127 + 12; ++edge) sense.settle(edge, config);
   expect(sense.over_limit_before(127 + 4 + 1) == 0x01, "phase 0 over its limit from cycle v + 4, not pickable after");
   expect(sense.over_limit_before(127 + 4) == 0x00, "and not before");
 
@@ -380,6 +381,7 @@ void current_sense() {
   valley_samples[2] = 128 + 251;
   valley_samples[5] = 128 + 250;
   valley.offer(1000, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1000; edge <= 1000 + 12; ++edge) valley.settle(edge, limits);
   expect(valley.valley_before(1000 + 4 + 2 + 1) == 0x04, "phase 2 at 25.1 A is over LIMIT 250 from edge v + 4 + 2");
   expect(valley.valley_before(1000 + 4 + 2) == 0x00, "its valley flag is not yet seen in cycle v + 6");
   expect(valley.valley_before(1000 + 20) == 0x04, "phase 5 at exactly 25.0 A is not over LIMIT 250");
@@ -387,13 +389,24 @@ void current_sense() {
   expect(valley.held_before(1000 + 20) == 0x04, "the valley flag alone makes phase 2 not pickable");
   limits.valley_enable = false;
   valley.offer(1030, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1030; edge <= 1030 + 12; ++edge) valley.settle(edge, limits);
   expect(valley.valley_before(1030 + 4 + 2 + 1) == 0x00, "ILIM_CFG.EN at 0 clears the flag at the next set");
   limits.valley_enable = true;
   limits.valley_limit = 0;
   valley_samples[2] = 128;
   valley.offer(1060, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1060; edge <= 1060 + 12; ++edge) valley.settle(edge, limits);
   expect(valley.valley_before(1060 + 4 + 5 + 1) == 0x20 && valley.held_before(1060 + 4 + 7 + 1) == 0x20,
          "with LIMIT 0 only phase 5, above 0 A, is flagged, at edge v + 4 + 5");
+
+  // LIMIT lowered to 0 at edge 1096, after the set of cycle 1090, counts from the flag of phase 3 at 1097
+  limits.valley_limit = 250;
+  valley_samples.fill(129);
+  valley.offer(1090, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1090; edge <= 1096; ++edge) valley.settle(edge, limits);
+  limits.valley_limit = 0;
+  for (uint64_t edge = 1097; edge <= 1102; ++edge) valley.settle(edge, limits);
+  expect(valley.valley_before(1090 + 20) == 0xF8, "phases 3 to 7 are judged against the lowered limit, 0 to 2 not");
 }
 
 // Eight phases at 100 A, then at 0 A from cycle 10100, with DWELL_US 30 shed
