@@ -742,8 +742,9 @@ Boost
 Boost and its arming state are registers of the voltage loop. STATUS.BOOST
 and STATUS.BOOST_ARMED show them with the same timing, and *armed in cycle n*
 means the arming state registered at edge n or earlier. A cycle t is
-*saturated* when triggers were registered at both edge t and edge t-3, that
-is, when the loop triggers as fast as the hold-off allows.
+*saturated* when the rail is in REGULATE and triggers were registered at both
+edge t and edge t-3, that is, when the loop triggers as fast as the hold-off
+allows.
 
 Boost is evaluated at edge E0+1 of each sample. It sets when e > ON, boost is
 armed in cycle E0 and cycle E0 is not saturated. It clears when e < OFF and
@@ -767,9 +768,11 @@ change at two kinds of edge:
   -B <= e <= B, where B is the smaller of ON and OFF. A sample taken with
   boost high, or outside that band, sets the run to 0.
 
-Arming is evaluated in every rail state. With SETTLE at 0 and samples 16
+The sample rules apply in every rail state. With SETTLE at 0 and samples 16
 cycles apart the run takes 64 samples, 2.56 us. Boost, once set, is not
-cleared by a disarm.
+cleared by a disarm. The steps of the reference in SOFTSTART can saturate
+the loop too, and they do not disarm boost, because a long run after them
+would leave boost disarmed well into REGULATE.
 
 Boost is meant for a load that rises faster than the loop follows but slower
 than a step, such as a ramp over a few microseconds. While the load keeps
