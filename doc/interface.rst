@@ -762,9 +762,11 @@ change at two kinds of edge:
 
 * At edge t+1 after a saturated cycle t, boost is disarmed and the run is
   set to 0. This takes precedence over the sample rules when t is E0.
-* At edge E0+1 of each sample, a sample with e < -ON disarms boost.
-  Otherwise the sample that completes a run of (SETTLE + 4) x 16 samples in a
-  row arms it. Each sample of the run is taken with boost low and with
+* At edge E0+1 of each sample, a sample with e < -ON disarms boost. So does
+  a sample taken with boost high and e > L, where L is e + ON of the sample
+  that set this boost, registered at the edge that set it. Otherwise the
+  sample that completes a run of (SETTLE + 4) x 16 samples in a row arms
+  boost. Each sample of the run is taken with boost low and with
   -B <= e <= B, where B is the smaller of ON and OFF. A sample taken with
   boost high, or outside that band, sets the run to 0.
 
@@ -780,13 +782,18 @@ rising, boost can set again on each new dip. On a fast step the loop
 saturates within a few cycles of the first large sample and already starts
 the phases as fast as it can. A boost on top of that would start every
 remaining phase as well (at 300 kHz a boost start adds about 16.6 A per phase),
-so a saturated loop disarms boost until the error has settled. Once the output
-has overshot by more than ON, the recovery is also left to the loop until the
-error has settled within the band. Without this rule a boost that sets on the
-dip after its own overshoot starts every phase together again, and the rail
-can be held in a cycle of dips and overshoots at a constant load. The run has
-a floor of 64 samples, and the band never reaches past ON, at every setting
-for the same reason. With ON or OFF at 0 the band is e = 0 alone, so boost is
+so a saturated loop disarms boost until the error has settled. A step can also
+set boost before the loop saturates. The error then keeps rising by more than
+ON under boost, and the slow dip that follows the recovery would set boost
+again and add the charge of every phase a second time. That rise therefore
+disarms boost as well. On a ramp the boost starts stop the rise within a few
+samples, so boost stays armed for the next dip. Once the output has overshot
+by more than ON, the recovery is also left to the loop until the error has
+settled within the band. Without this rule a boost that sets on the dip
+after its own overshoot starts every phase together again, and the rail can
+be held in a cycle of dips and overshoots at a constant load. The run has a
+floor of 64 samples, and the band never reaches past ON, at every setting for
+the same reason. With ON or OFF at 0 the band is e = 0 alone, so boost is
 in practice armed only once after reset.
 
 Overvoltage and undervoltage
