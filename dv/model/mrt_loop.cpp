@@ -68,6 +68,7 @@ void LoopModel::reset() {
   boost_ = false;
   settle_run_ = 0;
   boost_armed_ = true;
+  boost_rise_limit_ = 0;
   a1_ = 0;
   a2_ = 0;
   ramp_ = 0;
@@ -120,6 +121,9 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
   const int64_t d2_next = d1_;
   const uint64_t sample_edge2_next = sample_edge1_;
 
+  // Saturation counts only in REGULATE
+  const bool saturated_cycle = saturated() && cycle.regulate;
+
   // PID stage one and boost at the edge after the sample
   bool boost_next = boost_;
   int settle_run_next = settle_run_;
@@ -135,18 +139,23 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
     integ_in1_next = (boost_ || !cycle.running) ? 0 : int64_t{config.ki} * error;
     // A sample above ON sets boost even when OFF is above it, but not in a saturated cycle
     if (error < config.boost_off) boost_next = false;
-    if (error > config.boost_on && boost_armed_ && !saturated()) boost_next = true;
+    if (error > config.boost_on && boost_armed_ && !saturated_cycle) boost_next = true;
   }
   if (!config.boost_enable || !cycle.regulate) boost_next = false;
 
-  // A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
-  // within the smaller of ON and OFF with boost low arm it
+  // Register the rise limit at the edge that sets boost
+  int boost_rise_limit_next = boost_rise_limit_;
+  if (boost_next && !boost_) boost_rise_limit_next = cycle.sample + config.boost_on;
+
+  // A sample below -ON or one above the rise limit under boost disarms boost,
+  // and (SETTLE + 4) x 16 samples in a row within the smaller of ON and OFF
+  // with boost low arm it
   if (cycle.sample_valid) {
     const int error = cycle.sample;
     const int band = std::min(config.boost_on, config.boost_off);
     const bool in_band = error >= -band && error <= band;
     settle_run_next = (boost_ || !in_band) ? 0 : std::min(settle_run_ + 1, 4096);
-    if (error < -config.boost_on) {
+    if (error < -config.boost_on || (boost_ && error > boost_rise_limit_)) {
       boost_armed_next = false;
     } else if (!boost_ && in_band && settle_run_next >= (config.boost_settle + 4) * 16) {
       boost_armed_next = true;
@@ -154,7 +163,7 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
   }
 
   // A saturated loop disarms boost and restarts the run, before any sample rule
-  if (saturated()) {
+  if (saturated_cycle) {
     boost_armed_next = false;
     settle_run_next = 0;
   }
@@ -185,6 +194,7 @@ bool LoopModel::step(const LoopConfig& config, const LoopCycle& cycle) {
   boost_ = boost_next;
   settle_run_ = settle_run_next;
   boost_armed_ = boost_armed_next;
+  boost_rise_limit_ = boost_rise_limit_next;
   a1_ = a1_next;
   a2_ = a2_next;
   ramp_ = ramp_next;

@@ -54,8 +54,9 @@ class LoopModel {
   bool trigger() const { return trigger_; }
   bool held_off() const { return trigger_ || trigger_before_; }
 
-  // Triggers registered at both edge t and edge t-3
+  // Triggers registered at both edge t and edge t-3; the rail state is the caller's
   bool saturated() const { return trigger_ && trigger_third_; }
+  int boost_rise_limit() const { return boost_rise_limit_; }
   int64_t integrator() const { return integrator_; }
 
   // Trigger caused by a new PID output: the edge that registered its sample
@@ -86,6 +87,9 @@ class LoopModel {
   // In-band samples in a row since the last boost, and whether boost may set
   int settle_run_ = 0;
   bool boost_armed_ = true;
+
+  // e + ON of the sample that set the present boost
+  int boost_rise_limit_ = 0;
 
   // Ramp, with the gain of the previous cycle
   int64_t a1_ = 0;

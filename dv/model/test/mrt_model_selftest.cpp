@@ -271,6 +271,94 @@ void boost_saturation() {
   expect(third.boost_armed(), "the 64th arms it");
 }
 
+// The same trigger pattern outside REGULATE, as in soft-start, saturates
+// nothing: boost stays armed through edge 12
+void boost_saturation_softstart() {
+  mrt::LoopConfig config;
+  config.kp = 256;
+  config.ki = 0;
+  config.boost_on = 600;
+  config.boost_off = 300;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = false;
+  mrt::LoopModel loop;
+  std::string pattern = ".";
+  bool stayed_armed = true;
+  for (int edge = 1; edge <= 12; ++edge) {
+    cycle.sample_valid = edge == 1;
+    cycle.sample = 500;
+    pattern += loop.step(config, cycle) ? 'T' : '.';
+    stayed_armed = stayed_armed && loop.boost_armed();
+  }
+  expect(pattern == "...T..T..T..T", "triggers at edges 3, 6, 9 and 12 outside REGULATE (" + pattern + ")");
+  expect(stayed_armed, "triggers at t and t-3 outside REGULATE leave boost armed");
+
+  // The rail enters REGULATE in cycle 12, a cycle with triggers at edges 12 and 9
+  cycle.regulate = true;
+  loop.step(config, cycle);
+  expect(!loop.boost_armed(), "cycle 12 in REGULATE is saturated and edge 13 disarms boost");
+}
+
+// With ON 100 and OFF 60 a sample of 150 sets boost and registers L = 250.
+// Samples under boost up to 250 keep it armed, 251 disarms it, and boost
+// itself stays high until a sample falls below OFF. The stages are held off
+// so that no trigger saturates the loop.
+void boost_rise_limit() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  config.boost_on = 100;
+  config.boost_off = 60;
+  mrt::LoopCycle cycle;
+  cycle.running = false;
+  cycle.regulate = true;
+  cycle.sample_valid = true;
+  auto sample = [&](int error) {
+    cycle.sample = error;
+    loop.step(config, cycle);
+  };
+
+  // Set and hold under the limit
+  sample(150);
+  expect(loop.boost() && loop.boost_armed() && loop.boost_rise_limit() == 250,
+         "e = 150 sets boost and registers L = 250 (L " + std::to_string(loop.boost_rise_limit()) + ")");
+  sample(250);
+  expect(loop.boost() && loop.boost_armed(), "e = 250, not above L, leaves boost armed");
+
+  // The limit does not follow later samples
+  sample(120);
+  expect(loop.boost_rise_limit() == 250, "a sample under boost keeps L at 250");
+  sample(251);
+  expect(loop.boost() && !loop.boost_armed(), "e = 251 above L under boost disarms it, and boost stays high");
+  sample(59);
+  expect(!loop.boost() && !loop.boost_armed(), "e = 59 below OFF clears boost, still disarmed");
+  sample(300);
+  expect(!loop.boost(), "e = 300 does not set a disarmed boost");
+
+  // Rearm, then a new boost registers its own limit
+  for (int index = 0; index < 64; ++index) sample(0);
+  expect(loop.boost_armed(), "64 samples at 0 arm boost again");
+  sample(101);
+  expect(loop.boost() && loop.boost_rise_limit() == 201, "e = 101 sets boost with L = 201");
+  sample(202);
+  expect(!loop.boost_armed(), "e = 202 above the new L disarms boost");
+
+  // The limit takes ON of the setting edge
+  sample(0);
+  expect(!loop.boost(), "e = 0 below OFF clears boost");
+  for (int index = 0; index < 64; ++index) sample(0);
+  expect(loop.boost_armed(), "64 samples at 0 arm boost once more");
+  sample(400);
+  expect(loop.boost() && loop.boost_armed() && loop.boost_rise_limit() == 500,
+         "e = 400 sets boost with L = 500 from a sample with boost low");
+  config.boost_on = 300;
+  sample(500);
+  expect(loop.boost_armed() && loop.boost_rise_limit() == 500,
+         "raising ON to 300 leaves L at 500, and e = 500 keeps boost armed");
+  sample(501);
+  expect(!loop.boost_armed(), "e = 501 disarms boost");
+}
+
 // One start per phase per boost episode, then starts on request only
 void boost_picks() {
   mrt::PhasePicker picker;
@@ -712,6 +800,8 @@ int main() {
   boost_rules();
   boost_arming();
   boost_saturation();
+  boost_saturation_softstart();
+  boost_rise_limit();
   std::printf("model self-test: boost picks\n");
   boost_picks();
   release_sample();
