@@ -687,6 +687,12 @@ void Model::step(uint64_t edge) {
   score_latency(edge);
   pending_before_ = pending_;
   trigger_before_ = loop_.trigger();
+
+  // Keep the trigger of this edge for the bench
+  if (loop_.trigger()) {
+    if (trigger_edges_.size() <= edge) trigger_edges_.resize(edge + 1, false);
+    trigger_edges_[edge] = true;
+  }
 }
 
 // Sequencer

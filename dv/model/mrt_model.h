@@ -70,6 +70,9 @@ class ReferenceModel : public PortObserver {
 
   // Whether a cycle under boost had a request, the pending flag or a trigger
   virtual bool boost_request(uint64_t cycle) const = 0;
+
+  // Whether a trigger was registered at an edge, after any resynchronization
+  virtual bool trigger(uint64_t edge) const = 0;
 };
 
 std::unique_ptr<ReferenceModel> make_reference_model(const ModelOptions& options);

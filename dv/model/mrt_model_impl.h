@@ -74,6 +74,7 @@ class Model : public ReferenceModel {
   int max_sample_latency() const override { return max_latency_; }
   uint64_t latency_events() const override { return checks_.sample_latency.scored(); }
   bool boost_request(uint64_t cycle) const override { return boost_requests_.count(cycle) != 0; }
+  bool trigger(uint64_t edge) const override { return edge < trigger_edges_.size() && trigger_edges_[edge]; }
 
  private:
   // Checks
@@ -264,6 +265,7 @@ class Model : public ReferenceModel {
   bool pending_ = false;
   PhasePicker picker_;
   std::set<uint64_t> boost_requests_;
+  std::vector<bool> trigger_edges_;
   uint32_t last_picks_ = 0;
   std::deque<bool> trigger_history_;
   void sequence(uint64_t edge, bool trigger);

@@ -39,6 +39,7 @@ ModelLink link_reference_model(const SimOptions& options, const LineDelay& line_
   link.report = [raw](std::ostream& out) { return raw->report(out); };
   link.latency = [raw]() { return std::make_pair(raw->max_sample_latency(), raw->latency_events()); };
   link.boost_request = [raw](uint64_t cycle) { return raw->boost_request(cycle); };
+  link.trigger = [raw](uint64_t edge) { return raw->trigger(edge); };
   link.observer = std::move(model);
   return link;
 }
