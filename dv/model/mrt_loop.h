@@ -53,6 +53,10 @@ class LoopModel {
   bool boost_armed() const { return boost_armed_; }
   bool trigger() const { return trigger_; }
   bool held_off() const { return trigger_ || trigger_before_; }
+
+  // Triggers registered at both edge t and edge t-3; the rail state is the caller's
+  bool saturated() const { return trigger_ && trigger_third_; }
+  int boost_rise_limit() const { return boost_rise_limit_; }
   int64_t integrator() const { return integrator_; }
 
   // Trigger caused by a new PID output: the edge that registered its sample
@@ -84,6 +88,9 @@ class LoopModel {
   int settle_run_ = 0;
   bool boost_armed_ = true;
 
+  // e + ON of the sample that set the present boost
+  int boost_rise_limit_ = 0;
+
   // Ramp, with the gain of the previous cycle
   int64_t a1_ = 0;
   int64_t a2_ = 0;
@@ -93,6 +100,8 @@ class LoopModel {
   // Triggers registered at the last two edges
   bool trigger_ = false;
   bool trigger_before_ = false;
+  bool trigger_second_ = false;
+  bool trigger_third_ = false;
   bool trigger_from_sample_ = false;
   uint64_t trigger_sample_edge_ = 0;
 };

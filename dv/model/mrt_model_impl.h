@@ -15,6 +15,7 @@
 #include "mrt_loop.h"
 #include "mrt_model.h"
 #include "mrt_pick.h"
+#include "mrt_protect.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
 #include "mrt_shed.h"
@@ -73,6 +74,7 @@ class Model : public ReferenceModel {
   int max_sample_latency() const override { return max_latency_; }
   uint64_t latency_events() const override { return checks_.sample_latency.scored(); }
   bool boost_request(uint64_t cycle) const override { return boost_requests_.count(cycle) != 0; }
+  bool trigger(uint64_t edge) const override { return edge < trigger_edges_.size() && trigger_edges_[edge]; }
 
  private:
   // Checks
@@ -114,6 +116,9 @@ class Model : public ReferenceModel {
     Check cause_log{"cause_log"};
     Check shed_decision{"shed_decision"};
     Check status_boost{"status_boost"};
+    Check status_boost_armed{"status_boost_armed"};
+    Check protection{"protection"};
+    Check restart_count{"restart_count"};
   };
 
   ModelOptions options_;
@@ -239,8 +244,19 @@ class Model : public ReferenceModel {
   uint64_t rail_enable_write_ = 0;
   ValueHistory ss_done_history_;
   ValueHistory boost_history_;
+  ValueHistory boost_armed_history_;
   bool ss_done_ = false;
   void track_rail(uint64_t edge);
+
+  // Protection responses and the waits of the fault states
+  ProtectionModel protect_;
+  bool softstart_exact_ = false;
+  bool softstart_counted_ = false;
+  std::deque<RailLogEntry> rail_entries_;
+  void protect(uint64_t edge);
+  void check_response(uint64_t rise, int condition);
+  void check_rail_entry(uint64_t edge, uint32_t data);
+  bool wait_predicted() const;
   void enter(RailState state, uint64_t cycle, const char* why);
   uint32_t tick_step(uint32_t code) const;
 
@@ -249,6 +265,7 @@ class Model : public ReferenceModel {
   bool pending_ = false;
   PhasePicker picker_;
   std::set<uint64_t> boost_requests_;
+  std::vector<bool> trigger_edges_;
   uint32_t last_picks_ = 0;
   std::deque<bool> trigger_history_;
   void sequence(uint64_t edge, bool trigger);

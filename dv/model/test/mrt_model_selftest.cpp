@@ -8,8 +8,10 @@
 #include "mrt_loop.h"
 #include "mrt_model.h"
 #include "mrt_pick.h"
+#include "mrt_protect.h"
 #include "mrt_registers.h"
 #include "mrt_sense.h"
+#include "mrt_shed.h"
 #include "mrt_ton.h"
 
 namespace {
@@ -150,7 +152,8 @@ void boost_rules() {
 }
 
 // A sample below -ON disarms boost, and (SETTLE + 4) x 16 samples in a row
-// within the smaller of ON and OFF with boost low arm it again
+// within the smaller of ON and OFF with boost low arm it again. The stages
+// are held off so that no trigger saturates the loop.
 void boost_arming() {
   mrt::LoopModel loop;
   mrt::LoopConfig config;
@@ -158,7 +161,7 @@ void boost_arming() {
   config.boost_off = 10;
   config.boost_settle = 1;
   mrt::LoopCycle cycle;
-  cycle.running = true;
+  cycle.running = false;
   cycle.regulate = true;
   cycle.sample_valid = true;
   auto sample = [&](int error) {
@@ -214,6 +217,146 @@ void boost_arming() {
   expect(loop.boost_armed(), "64 samples at -10 arm boost again");
   sample(20);
   expect(loop.boost(), "e = 20 above ON 10 sets boost although it is below OFF 30");
+}
+
+// A sample of 500 registered at edge 0 gives u = 500 at edge 3. The ramp is
+// at its floor of -40 by then, so triggers follow at edges 3, 6, 9 and 12,
+// cycle 6 is the first with triggers at edges t and t-3, and edge 7 disarms boost.
+void boost_saturation() {
+  mrt::LoopConfig config;
+  config.kp = 256;
+  config.ki = 0;
+  config.boost_on = 600;
+  config.boost_off = 300;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = true;
+  auto run_to = [&](mrt::LoopModel& loop, int last, std::string* pattern) {
+    int disarm_edge = -1;
+    for (int edge = 1; edge <= last; ++edge) {
+      cycle.sample_valid = edge == 1;
+      cycle.sample = 500;
+      const bool trigger = loop.step(config, cycle);
+      if (pattern != nullptr) *pattern += trigger ? 'T' : '.';
+      if (!loop.boost_armed() && disarm_edge < 0) disarm_edge = edge;
+    }
+    return disarm_edge;
+  };
+  mrt::LoopModel loop;
+  std::string pattern = ".";
+  const int disarm_edge = run_to(loop, 12, &pattern);
+  expect(pattern == "...T..T..T..T", "triggers at edges 3, 6, 9 and 12 (" + pattern + ")");
+  expect(disarm_edge == 7, "edge 7, after the saturated cycle 6, disarms boost (edge " + std::to_string(disarm_edge) +
+                               ")");
+
+  // A sample above ON registered at edge 6, a saturated cycle, does not set boost
+  mrt::LoopModel again;
+  run_to(again, 5, nullptr);
+  expect(again.boost_armed() && !again.saturated(), "cycle 5 is not saturated and boost is still armed");
+  mrt::LoopModel third;
+  run_to(third, 6, nullptr);
+  expect(third.saturated() && third.boost_armed(), "cycle 6 is saturated, and boost stays armed until edge 7");
+  cycle.sample_valid = true;
+  cycle.sample = 700;
+  third.step(config, cycle);
+  expect(!third.boost() && !third.boost_armed(),
+         "e = 700 above ON in saturated cycle 6 sets no boost, and edge 7 disarms it");
+
+  // A settled error arms it again after 64 samples with SETTLE 0
+  cycle.running = false;
+  cycle.sample = 0;
+  for (int index = 0; index < 63; ++index) third.step(config, cycle);
+  expect(!third.boost_armed(), "63 samples at 0 with no trigger leave boost disarmed");
+  third.step(config, cycle);
+  expect(third.boost_armed(), "the 64th arms it");
+}
+
+// The same trigger pattern outside REGULATE, as in soft-start, saturates
+// nothing: boost stays armed through edge 12
+void boost_saturation_softstart() {
+  mrt::LoopConfig config;
+  config.kp = 256;
+  config.ki = 0;
+  config.boost_on = 600;
+  config.boost_off = 300;
+  mrt::LoopCycle cycle;
+  cycle.running = true;
+  cycle.regulate = false;
+  mrt::LoopModel loop;
+  std::string pattern = ".";
+  bool stayed_armed = true;
+  for (int edge = 1; edge <= 12; ++edge) {
+    cycle.sample_valid = edge == 1;
+    cycle.sample = 500;
+    pattern += loop.step(config, cycle) ? 'T' : '.';
+    stayed_armed = stayed_armed && loop.boost_armed();
+  }
+  expect(pattern == "...T..T..T..T", "triggers at edges 3, 6, 9 and 12 outside REGULATE (" + pattern + ")");
+  expect(stayed_armed, "triggers at t and t-3 outside REGULATE leave boost armed");
+
+  // The rail enters REGULATE in cycle 12, a cycle with triggers at edges 12 and 9
+  cycle.regulate = true;
+  loop.step(config, cycle);
+  expect(!loop.boost_armed(), "cycle 12 in REGULATE is saturated and edge 13 disarms boost");
+}
+
+// With ON 100 and OFF 60 a sample of 150 sets boost and registers L = 250.
+// Samples under boost up to 250 keep it armed, 251 disarms it, and boost
+// itself stays high until a sample falls below OFF. The stages are held off
+// so that no trigger saturates the loop.
+void boost_rise_limit() {
+  mrt::LoopModel loop;
+  mrt::LoopConfig config;
+  config.boost_on = 100;
+  config.boost_off = 60;
+  mrt::LoopCycle cycle;
+  cycle.running = false;
+  cycle.regulate = true;
+  cycle.sample_valid = true;
+  auto sample = [&](int error) {
+    cycle.sample = error;
+    loop.step(config, cycle);
+  };
+
+  // Set and hold under the limit
+  sample(150);
+  expect(loop.boost() && loop.boost_armed() && loop.boost_rise_limit() == 250,
+         "e = 150 sets boost and registers L = 250 (L " + std::to_string(loop.boost_rise_limit()) + ")");
+  sample(250);
+  expect(loop.boost() && loop.boost_armed(), "e = 250, not above L, leaves boost armed");
+
+  // The limit does not follow later samples
+  sample(120);
+  expect(loop.boost_rise_limit() == 250, "a sample under boost keeps L at 250");
+  sample(251);
+  expect(loop.boost() && !loop.boost_armed(), "e = 251 above L under boost disarms it, and boost stays high");
+  sample(59);
+  expect(!loop.boost() && !loop.boost_armed(), "e = 59 below OFF clears boost, still disarmed");
+  sample(300);
+  expect(!loop.boost(), "e = 300 does not set a disarmed boost");
+
+  // Rearm, then a new boost registers its own limit
+  for (int index = 0; index < 64; ++index) sample(0);
+  expect(loop.boost_armed(), "64 samples at 0 arm boost again");
+  sample(101);
+  expect(loop.boost() && loop.boost_rise_limit() == 201, "e = 101 sets boost with L = 201");
+  sample(202);
+  expect(!loop.boost_armed(), "e = 202 above the new L disarms boost");
+
+  // The limit takes ON of the setting edge
+  sample(0);
+  expect(!loop.boost(), "e = 0 below OFF clears boost");
+  for (int index = 0; index < 64; ++index) sample(0);
+  expect(loop.boost_armed(), "64 samples at 0 arm boost once more");
+  sample(400);
+  expect(loop.boost() && loop.boost_armed() && loop.boost_rise_limit() == 500,
+         "e = 400 sets boost with L = 500 from a sample with boost low");
+  config.boost_on = 300;
+  sample(500);
+  expect(loop.boost_armed() && loop.boost_rise_limit() == 500,
+         "raising ON to 300 leaves L at 500, and e = 500 keeps boost armed");
+  sample(501);
+  expect(!loop.boost_armed(), "e = 501 disarms boost");
 }
 
 // One start per phase per boost episode, then starts on request only
@@ -307,6 +450,7 @@ void current_sense() {
   expect(!sense.offer(126, samples, 0xFF, config), "a set 26 cycles after the last is ignored");
   config.oc_phase_limit = 99;
   expect(sense.offer(127, samples, 0xFF, config), "a set 27 cycles after the last is accepted");
+  for (uint64_t edge = 127; edge <= 127 + 12; ++edge) sense.settle(edge, config);
   expect(sense.over_limit_before(127 + 4 + 1) == 0x01, "phase 0 over its limit from cycle v + 4, not pickable after");
   expect(sense.over_limit_before(127 + 4) == 0x00, "and not before");
 
@@ -314,6 +458,232 @@ void current_sense() {
   config.filter = 6;
   slow.offer(0, samples, 0xFF, config);
   expect(slow.filtered(0) == 1, "FILTER 6: (100 << 15) >> 6 = 51200, F = 1");
+
+  // Valley limit at its reset value of 25.0 A, below the 40.0 A phase limit
+  mrt::SenseModel valley;
+  mrt::SenseConfig limits;
+  limits.offset.fill(128);
+  limits.gain.fill(2048);
+  std::array<uint32_t, mrt::kNumPhases> valley_samples;
+  valley_samples.fill(128);
+  valley_samples[2] = 128 + 251;
+  valley_samples[5] = 128 + 250;
+  valley.offer(1000, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1000; edge <= 1000 + 12; ++edge) valley.settle(edge, limits);
+  expect(valley.valley_before(1000 + 4 + 2 + 1) == 0x04, "phase 2 at 25.1 A is over LIMIT 250 from edge v + 4 + 2");
+  expect(valley.valley_before(1000 + 4 + 2) == 0x00, "its valley flag is not yet seen in cycle v + 6");
+  expect(valley.valley_before(1000 + 20) == 0x04, "phase 5 at exactly 25.0 A is not over LIMIT 250");
+  expect(valley.over_limit_before(1000 + 20) == 0x00, "neither phase is over OC_PHASE_CFG.LIMIT 400");
+  expect(valley.held_before(1000 + 20) == 0x04, "the valley flag alone makes phase 2 not pickable");
+  limits.valley_enable = false;
+  valley.offer(1030, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1030; edge <= 1030 + 12; ++edge) valley.settle(edge, limits);
+  expect(valley.valley_before(1030 + 4 + 2 + 1) == 0x00, "ILIM_CFG.EN at 0 clears the flag at the next set");
+  limits.valley_enable = true;
+  limits.valley_limit = 0;
+  valley_samples[2] = 128;
+  valley.offer(1060, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1060; edge <= 1060 + 12; ++edge) valley.settle(edge, limits);
+  expect(valley.valley_before(1060 + 4 + 5 + 1) == 0x20 && valley.held_before(1060 + 4 + 7 + 1) == 0x20,
+         "with LIMIT 0 only phase 5, above 0 A, is flagged, at edge v + 4 + 5");
+
+  // LIMIT lowered to 0 at edge 1096, after the set of cycle 1090, counts from the flag of phase 3 at 1097
+  limits.valley_limit = 250;
+  valley_samples.fill(129);
+  valley.offer(1090, valley_samples, 0xFF, limits);
+  for (uint64_t edge = 1090; edge <= 1096; ++edge) valley.settle(edge, limits);
+  limits.valley_limit = 0;
+  for (uint64_t edge = 1097; edge <= 1102; ++edge) valley.settle(edge, limits);
+  expect(valley.valley_before(1090 + 20) == 0xF8, "phases 3 to 7 are judged against the lowered limit, 0 to 2 not");
+}
+
+// Eight phases at 100 A, then at 0 A from cycle 10100, with DWELL_US 30 shed
+// phase 7 at cycle 20000; a cancel
+// at cycle 21000 may bring it back, and a second shed comes at fall_again
+struct ShedScript {
+  bool cancel = true;
+  uint64_t rise = 22000;
+  uint64_t fall_again = 0;
+  uint64_t until = 34000;
+};
+
+mrt::Check run_shed_script(const ShedScript& script) {
+  mrt::ShedWatch watch;
+  mrt::ShedConfig config;
+  config.enable = true;
+  config.dwell_us = 30;
+  mrt::Check decisions("shed_decision");
+  uint32_t active = 0xFF;
+  for (uint64_t cycle = 10000; cycle <= script.until; ++cycle) {
+    uint32_t next = active;
+    if (cycle == 20000) next = 0x7F;
+    if (cycle == script.rise) next = 0xFF;
+    if (cycle == script.fall_again) next = 0x7F;
+    mrt::ShedCycle now;
+    now.cycle = cycle;
+    now.tick_known = true;
+    now.tick = cycle % 400 == 0;
+    now.cancel = script.cancel && cycle == 21000;
+    now.total = cycle < 10100 ? 1000 : 0;
+    now.active = active;
+    now.active_next = next;
+    watch.step(now, config, decisions);
+    active = next;
+  }
+  return decisions;
+}
+
+void shed_cancel() {
+  const mrt::Check returned = run_shed_script({});
+  expect(returned.scored() == 2 && returned.misses() == 0, "phase 7 shed after the dwell returns after a cancel");
+  ShedScript no_cancel;
+  no_cancel.cancel = false;
+  const mrt::Check unasked = run_shed_script(no_cancel);
+  expect(unasked.misses() == 1, "without the cancel the same return at 0 A is a miss");
+  ShedScript stays_out;
+  stays_out.rise = 0;
+  expect(run_shed_script(stays_out).misses() == 1, "a phase still out 12000 cycles after the cancel is a miss");
+
+  // The dwell counts again from the cancel, and 19 ticks plus the drain
+  // allowance of 11 us reach 30 us at the tick of cycle 28400
+  ShedScript early;
+  early.fall_again = 28000;
+  expect(run_shed_script(early).misses() == 1, "a second shed 17 ticks after the cancel is a miss");
+  ShedScript late;
+  late.fall_again = 29000;
+  const mrt::Check again = run_shed_script(late);
+  expect(again.scored() == 3 && again.misses() == 0, "a second shed 20 ticks after the cancel is due");
+}
+
+// Cycles from..to of the rail in one state; returns the first event and its cycle
+struct ProtectRun {
+  mrt::ProtectEvent event;
+  uint64_t cycle = 0;
+};
+
+ProtectRun run_protect(mrt::ProtectionModel& model, const mrt::ProtectConfig& config, uint64_t from, uint64_t to,
+                       bool regulate) {
+  for (uint64_t cycle = from; cycle <= to; ++cycle) {
+    mrt::ProtectCycle now;
+    now.cycle = cycle;
+    now.regulate = regulate;
+    now.tick_known = true;
+    now.tick = cycle % 400 == 0;
+    model.settle(cycle, config);
+    mrt::ProtectEvent event = model.step(now, config);
+    if (event.kind != mrt::ProtectEvent::kNone) return {event, cycle};
+  }
+  return {};
+}
+
+// The example of the Protection section: OV_CFG.COUNT 2, shutdown, samples registered at edges 1000 and 1016
+void protection() {
+  mrt::ProtectConfig config;
+  config.ov_count = 2;
+  config.ov_threshold = 60;
+  config.ov_response = mrt::Response::kShutdown;
+  config.wait_us = 2;
+  config.restart_max = 1;
+  mrt::ProtectionModel model;
+  model.error_sample(1001, -61, config);
+  ProtectRun run = run_protect(model, config, 990, 1016, true);
+  expect(run.event.kind == mrt::ProtectEvent::kNone, "one sample below -THRESHOLD with COUNT 2 takes no response");
+  model.error_sample(1017, -70, config);
+  run = run_protect(model, config, 1017, 1100, true);
+  expect(run.cycle == 1017 && run.event.state == mrt::FaultState::kFaultOff,
+         "the count reaches 2 at edge 1017, which is F, and FAULT_OFF applies from edge 1018");
+  const bool entry = run.event.entries.size() == 1 && run.event.entries[0].cause == 9 &&
+                     run.event.entries[0].index == 0 && run.event.entries[0].action == mrt::kActionShutdown &&
+                     run.event.entries[0].repeats == 1 && run.event.entries[0].raised == 1017;
+  expect(entry, "the entry is cause 9, index 0, action shutdown, repeat 1, raised in cycle 1017");
+  expect(model.restarts() == 1 && model.restart_history().at(1018) == 1 && model.restart_history().at(1017) == 0,
+         "the shutdown counts as a restart from edge 1018");
+
+  // Ticks in cycles 1200 and 1600 count from the edges after them, and a sample clears the flag at edge 1501
+  model.error_sample(1501, 0, config);
+  run = run_protect(model, config, 1018, 3000, false);
+  expect(run.event.kind == mrt::ProtectEvent::kRestart && run.cycle == 1601,
+         "with WAIT_US 2 and the flag clear from 1501, SOFTSTART follows at edge 1602 (last wait cycle " +
+             std::to_string(run.cycle) + ")");
+
+  // The second shutdown finds the counter at MAX 1 and latches
+  model.error_sample(1700, -70, config);
+  model.error_sample(1716, -70, config);
+  run = run_protect(model, config, 1602, 1800, true);
+  const bool latched = run.cycle == 1716 && run.event.state == mrt::FaultState::kLatched && run.event.at_bound &&
+                       run.event.entries.size() == 2 && run.event.entries[0].action == mrt::kActionLatch &&
+                       run.event.entries[1].cause == 14 && run.event.entries[1].index == 0 &&
+                       run.event.entries[1].action == mrt::kActionLatch && run.event.entries[1].repeats == 1;
+  expect(latched, "a shutdown at the bound latches and logs cause 9 with action latch, then cause 14");
+
+  // A flag that stays high holds FAULT_OFF past WAIT_US
+  mrt::ProtectionModel held;
+  held.error_sample(1001, -61, config);
+  held.error_sample(1017, -61, config);
+  run_protect(held, config, 1017, 1017, true);
+  held.error_sample(2001, 0, config);
+  run = run_protect(held, config, 1018, 3000, false);
+  expect(run.event.kind == mrt::ProtectEvent::kRestart && run.cycle == 2001,
+         "a flag clear only from edge 2001 holds FAULT_OFF until edge 2002 (last wait cycle " +
+             std::to_string(run.cycle) + ")");
+
+  // Hiccup waits for the ticks alone
+  mrt::ProtectionModel hiccup;
+  config.ov_response = mrt::Response::kHiccup;
+  hiccup.error_sample(1001, -61, config);
+  hiccup.error_sample(1017, -61, config);
+  run = run_protect(hiccup, config, 1017, 1017, true);
+  expect(run.event.state == mrt::FaultState::kHiccupWait, "the hiccup response enters HICCUP_WAIT");
+  run = run_protect(hiccup, config, 1018, 3000, false);
+  expect(run.event.kind == mrt::ProtectEvent::kRestart && run.cycle == 1601,
+         "HICCUP_WAIT leaves at edge 1602 with the flag still high");
+
+  // Undervoltage counts only in REGULATE, and log only changes no state
+  mrt::ProtectionModel log;
+  config.uv_count = 1;
+  config.uv_response = mrt::Response::kLog;
+  log.error_sample(1001, 300, config);
+  mrt::ProtectCycle softstart;
+  softstart.cycle = 1001;
+  softstart.softstart = true;
+  expect(log.step(softstart, config).kind == mrt::ProtectEvent::kNone, "undervoltage does not count in SOFTSTART");
+  run = run_protect(log, config, 1002, 1002, true);
+  expect(run.event.kind == mrt::ProtectEvent::kResponse && run.event.state == mrt::FaultState::kNone &&
+             run.event.entries.size() == 1 && run.event.entries[0].cause == 10 &&
+             run.event.entries[0].action == mrt::kActionLogged,
+         "undervoltage rises in the first REGULATE cycle and is logged with action logged");
+
+  // Per-phase overcurrent: phases 3 and 5 over 40.0 A, COUNT 2, sets accepted in cycles 100 and 130
+  mrt::ProtectionModel current;
+  config.oc_phase_count = 2;
+  config.oc_phase_response = mrt::Response::kLatch;
+  std::array<int, mrt::kNumPhases> amps{};
+  amps[3] = 401;
+  amps[5] = 401;
+  current.sense_set(100, amps);
+  current.sense_set(130, amps);
+  run = run_protect(current, config, 100, 200, true);
+  expect(run.cycle == 130 + 4 + 3 && run.event.entries.size() == 1 && run.event.entries[0].cause == 11 &&
+             run.event.entries[0].index == 3 && run.event.state == mrt::FaultState::kLatched,
+         "phase 3 completes the count at v + 4 + 3, so ps_en falls from v + 6 + 3, logged with index 3");
+
+  // Total overcurrent of 50.0 A against a limit lowered from 300.0 A to 25.0 A
+  // at edge 1010, after the set of cycle 1000 was accepted but before its
+  // total registers at v + 12, with COUNT 1 and shutdown
+  mrt::ProtectionModel total;
+  config.oc_total_count = 1;
+  config.oc_total_response = mrt::Response::kShutdown;
+  config.oc_total_limit = 3000;
+  amps.fill(0);
+  amps[0] = 500;
+  config.oc_phase_limit = 4095;
+  total.sense_set(1000, amps);
+  run = run_protect(total, config, 1000, 1009, true);
+  config.oc_total_limit = 250;
+  run = run_protect(total, config, 1010, 1100, true);
+  expect(run.cycle == 1012 && run.event.entries.size() == 1 && run.event.entries[0].cause == 12 &&
+             run.event.state == mrt::FaultState::kFaultOff,
+         "the total of the set of cycle 1000 is judged at v + 12 against the limit in force then");
 }
 
 void register_file() {
@@ -329,6 +699,13 @@ void register_file() {
   expect(registers.live(mrt::reg::kTsw) == ((21333 & 0xFF00) | 0x78), "the timing group applies the shadow");
   uint32_t value = 1;
   expect(registers.known_read(mrt::reg::kCtrl, value) && value == 0, "command bits read 0");
+  expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0x800000FA, "ILIM_CFG resets to LIMIT 250, EN 1");
+  registers.write(mrt::reg::kIlimCfg, 0x7FFFF123, 0xF);
+  expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0x123, "ILIM_CFG keeps LIMIT (11:0) and EN (31)");
+  expect(registers.live(mrt::reg::kIlimCfg) == 0x800000FA, "ILIM_CFG waits for a commit with the limits group");
+  registers.write(mrt::reg::kCtrl, 0x2, 0xF);
+  registers.apply(3);
+  expect(registers.live(mrt::reg::kIlimCfg) == 0x123, "the limits group applies ILIM_CFG");
 }
 
 // A quiet trace with one read of ID, from the model's own ports
@@ -354,6 +731,33 @@ int run_trace(uint32_t id_seen) {
   const int misses = model->report(text);
   std::printf("%s", text.str().c_str());
   return misses;
+}
+
+// Error samples of one value with the rail off, then a STATUS read showing
+// BOOST_ARMED as given; returns the report
+std::string run_status_trace(int error, bool armed_seen) {
+  auto model = mrt::make_reference_model(mrt::ModelOptions{});
+  mrt::PortSample sample;
+  for (uint64_t edge = 1; edge <= 100; ++edge) {
+    sample = mrt::PortSample{};
+    sample.cycle = edge;
+    sample.time_ps = edge * 2500;
+    sample.rst_n = edge > 5;
+    sample.trim.fill(32);
+    sample.adc_valid = edge >= 20 && edge % 16 == 0;
+    sample.adc_sample = error;
+    if (edge >= 70 && edge <= 72) {
+      sample.psel = true;
+      sample.penable = edge >= 71;
+      sample.paddr = mrt::reg::kStatus;
+      sample.pready = edge == 72;
+      sample.prdata = edge == 72 && armed_seen ? 1u << 12 : 0;
+    }
+    model->on_edge(sample);
+  }
+  std::ostringstream text;
+  model->report(text);
+  return text.str();
 }
 
 // An attempt on line 0, then a launch of phase 0 and a PHASE_STATE read
@@ -395,16 +799,32 @@ int main() {
   trigger_hold_off();
   boost_rules();
   boost_arming();
+  boost_saturation();
+  boost_saturation_softstart();
+  boost_rise_limit();
   std::printf("model self-test: boost picks\n");
   boost_picks();
   release_sample();
   std::printf("model self-test: current sense\n");
   current_sense();
+  std::printf("model self-test: shed cancel\n");
+  shed_cancel();
+  std::printf("model self-test: protection\n");
+  protection();
   std::printf("model self-test: register file\n");
   register_file();
   std::printf("model self-test: quiet trace\n");
   expect(run_trace(mrt::reg::kIdValue) == 0, "a quiet trace with a good ID read has no miss");
   expect(run_trace(0x12345678) > 0, "a wrong ID read is a miss");
+  std::printf("model self-test: boost arming in STATUS\n");
+  expect(run_status_trace(0, true).find("PASS status_boost_armed") != std::string::npos,
+         "STATUS.BOOST_ARMED reads 1 after reset");
+  expect(run_status_trace(0, false).find("FAIL status_boost_armed") != std::string::npos,
+         "STATUS.BOOST_ARMED at 0 after reset is a miss");
+  expect(run_status_trace(-101, false).find("PASS status_boost_armed") != std::string::npos,
+         "e = -101 below -ON 100 disarms boost with the rail off, and STATUS shows it");
+  expect(run_status_trace(-100, false).find("FAIL status_boost_armed") != std::string::npos,
+         "e = -100 does not disarm boost, so BOOST_ARMED at 0 is a miss");
   std::printf("model self-test: timing mode\n");
   expect(run_mode_trace(0).find("FAIL timing_mode") != std::string::npos,
          "a launch that a later read shows in coarse-only mode is a miss");
