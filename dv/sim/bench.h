@@ -17,6 +17,10 @@
 
 namespace mrt::sim {
 
+using bench::ApbMaster;
+using bench::ApbTransfer;
+
+
 constexpr uint64_t kApbTimeoutEdges = 64;
 constexpr uint64_t kResetSyncEdges = 1;
 

@@ -11,6 +11,9 @@
 
 namespace mrt::sim {
 
+using bench::Random;
+
+
 constexpr int kTaps = 16;
 constexpr int kTrimCodes = 64;
 constexpr int kTrimMid = 32;

@@ -11,6 +11,9 @@
 
 namespace mrt::sim {
 
+using bench::Random;
+
+
 constexpr double kAdcLsbV = 0.5e-3;
 constexpr double kDacLsbV = 0.5e-3;
 constexpr int kAdcMin = -512;

@@ -16,6 +16,9 @@
 
 namespace mrt::sim {
 
+using bench::Report;
+
+
 constexpr double kFineLsbPs = 156.25;
 constexpr double kCoreHz = 400e6;
 constexpr int kTswFractionBits = 5;

@@ -25,6 +25,7 @@ ROOT := $(abspath $(SIM_DIR)/../..)
 MRT_RTL_ROOT ?= $(ROOT)/rtl
 MRT_BUILD_ROOT ?= $(ROOT)/build
 BUILD := $(MRT_BUILD_ROOT)/sim
+SHARED_DIR := $(ROOT)/dv/common
 
 VERILATOR ?= verilator
 CXX ?= g++
@@ -72,8 +73,8 @@ REUSE_FROM ?=
 RELOCATABLE ?= $(if $(REUSE_FROM),1,0)
 
 CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
-  main.cpp sim_options.cpp delay_line.cpp buck_plant.cpp samplers.cpp apb_master.cpp reg_map.cpp \
-  monitors.cpp bench.cpp report.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
+  main.cpp sim_options.cpp delay_line.cpp buck_plant.cpp samplers.cpp reg_map.cpp \
+  monitors.cpp bench.cpp session.cpp commands_run.cpp command_regs.cpp selftest.cpp \
   commands_recover.cpp)
 CORE_SOURCES += $(SIM_DIR)/commands_corner.cpp
 CORE_SOURCES += $(SIM_DIR)/commands_boost.cpp
@@ -81,13 +82,14 @@ CORE_SOURCES += $(SIM_DIR)/commands_protect.cpp
 CORE_SOURCES += $(SIM_DIR)/commands_calfault.cpp
 CORE_SOURCES += $(SIM_DIR)/scenario_steps.cpp
 CORE_SOURCES += $(SIM_DIR)/rail_stops.cpp
-HEADERS := $(wildcard $(SIM_DIR)/*.h)
+CORE_SOURCES += $(SHARED_DIR)/report.cpp
+HEADERS := $(wildcard $(SIM_DIR)/*.h $(SHARED_DIR)/*.h)
 MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp $(MODEL_CPP),$(SIM_DIR)/model_none.cpp)
 MODEL_HEADERS := $(if $(filter 1,$(MODEL)),$(wildcard $(ROOT)/dv/model/*.h))
 RTL_FILES := $(shell find $(MRT_RTL_ROOT) -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 CHECKER_FILES := $(shell find $(ROOT)/dv/checkers -type f 2>/dev/null)
 
-CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(ROOT)/dv/model
+CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(SHARED_DIR) -I$(ROOT)/dv/model
 
 # Bench and model objects shared by every build
 HARNESS_SOURCES := $(CORE_SOURCES) $(MODEL_SOURCES)

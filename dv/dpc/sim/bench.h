@@ -19,6 +19,11 @@
 
 namespace dpc::sim {
 
+using mrt::bench::ApbMaster;
+using mrt::bench::ApbTransfer;
+using mrt::bench::Report;
+
+
 constexpr uint64_t kApbTimeoutEdges = 64;
 
 class WatchdogExpired : public std::runtime_error {

@@ -14,6 +14,9 @@
 
 namespace dpc::sim {
 
+using mrt::bench::Random;
+
+
 namespace {
 
 constexpr double kPowerLsbW = 62.5e-6;

@@ -12,6 +12,9 @@
 
 namespace dpc::sim {
 
+using mrt::bench::Random;
+
+
 namespace {
 
 constexpr uint64_t kStimulusSalt = 0x72616E64ULL;

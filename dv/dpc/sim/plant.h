@@ -9,6 +9,9 @@
 
 namespace dpc::sim {
 
+using mrt::bench::Random;
+
+
 constexpr double kVoltLsb = 0.5e-3;
 constexpr double kCurLsb = 0.125;
 constexpr int kSubSteps = 25;

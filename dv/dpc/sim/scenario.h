@@ -14,6 +14,9 @@
 
 namespace dpc::sim {
 
+using mrt::bench::Report;
+
+
 constexpr uint64_t kResetEdges = 16;
 
 // Release-to-cycle-0 distance of the two-flop reset synchronizer, counted in

@@ -9,6 +9,7 @@
 
 SIM_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 ROOT := $(abspath $(SIM_DIR)/../../..)
+SHARED_DIR := $(ROOT)/dv/common
 MRT_RTL_ROOT ?= $(ROOT)/rtl
 MRT_BUILD_ROOT ?= $(ROOT)/build
 BUILD := $(MRT_BUILD_ROOT)/dpc_sim
@@ -46,9 +47,9 @@ NORTL_BIN := $(BUILD)/mrt_dpc_sim_nortl
 DOMAIN_BUILDS ?= 4 1
 
 CORE_SOURCES := $(addprefix $(SIM_DIR)/, \
-  main.cpp options.cpp plant.cpp apb_master.cpp reg_map.cpp report.cpp bench.cpp scenario.cpp stimulus.cpp \
+  main.cpp options.cpp plant.cpp reg_map.cpp bench.cpp scenario.cpp stimulus.cpp \
   command_droop.cpp command_cap.cpp command_fault.cpp command_regs.cpp command_random.cpp selftest.cpp)
-HEADERS := $(wildcard $(SIM_DIR)/*.h)
+HEADERS := $(wildcard $(SIM_DIR)/*.h $(SHARED_DIR)/*.h)
 MODEL_SOURCES := $(if $(filter 1,$(MODEL)),$(SIM_DIR)/model_link.cpp,$(SIM_DIR)/model_none.cpp)
 MODEL_LINK := $(if $(filter 1,$(MODEL)),$(MODEL_LIB))
 RTL_FILES := $(shell find $(MRT_RTL_ROOT) -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
@@ -56,12 +57,14 @@ CHECKER_FILES := $(shell find $(CHECKERS_DIR) -type f 2>/dev/null)
 
 VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 OPT := -O2
-CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(MODEL_DIR)
+CXX_FLAGS := -std=c++17 -Wall -Wextra -I$(SIM_DIR) -I$(SHARED_DIR) -I$(MODEL_DIR)
 VL_DEFINES := -DVM_TRACE=$(TRACE) -DVM_COVERAGE=$(COVERAGE) -DMRT_CHECKERS=$(USE_CHECKERS)
 HARNESS_KEY := $(shell echo '$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) $(REGS_CSV)' | md5sum | cut -c1-10)
 HARNESS_OBJ_DIR := $(if $(HARNESS_DIR),$(HARNESS_DIR)/dpc-$(HARNESS_KEY),$(BUILD)/harness)
 REGS_TABLE := $(HARNESS_OBJ_DIR)/dpc_regs_table.inc
-CORE_OBJECTS := $(patsubst $(SIM_DIR)/%.cpp,$(HARNESS_OBJ_DIR)/%.o,$(CORE_SOURCES))
+SHARED_SOURCES := $(SHARED_DIR)/report.cpp
+CORE_OBJECTS := $(patsubst $(SIM_DIR)/%.cpp,$(HARNESS_OBJ_DIR)/%.o,$(CORE_SOURCES)) \
+  $(patsubst $(SHARED_DIR)/%.cpp,$(HARNESS_OBJ_DIR)/%.o,$(SHARED_SOURCES))
 VL_INCLUDES := -isystem $(VERILATOR_ROOT)/include -isystem $(VERILATOR_ROOT)/include/vltstd
 
 # Optimization of the verilated C++; the mutant runner lowers it, because its
@@ -112,6 +115,10 @@ $(REGS_TABLE): $(REGS_CSV) $(SIM_DIR)/sim.mk
 # Harness objects
 $(HARNESS_OBJ_DIR)/%.o: $(SIM_DIR)/%.cpp $(HEADERS) $(REGS_TABLE)
 	$(CXX) $(OPT) $(CXX_FLAGS) -I$(HARNESS_OBJ_DIR) $(VL_DEFINES) -c -o $@.$$$$ $< && mv -f $@.$$$$ $@
+
+$(HARNESS_OBJ_DIR)/%.o: $(SHARED_DIR)/%.cpp $(HEADERS)
+	@mkdir -p $(HARNESS_OBJ_DIR)
+	$(CXX) $(OPT) $(CXX_FLAGS) $(VL_DEFINES) -c -o $@.$$$$ $< && mv -f $@.$$$$ $@
 
 # Verilator's runtime is compiled into each folder; link it once
 $(SIM_BIN): $(CORE_OBJECTS) $(HEADERS) $(MODEL_SOURCES) $(SIM_DIR)/dut_select.cpp $(DOMAIN_OBJECTS) $(MODEL_LINK)

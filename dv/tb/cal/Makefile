@@ -5,7 +5,7 @@
 # $(MRT_BUILD_ROOT)/tb_cal. MRT_COVERAGE=1 adds line and branch coverage.
 
 UNIT := cal
-INCLUDE_DIRS = $(SIM_DIR) $(MODEL_DIR)
+INCLUDE_DIRS = $(SIM_DIR) $(SHARED_DIR) $(MODEL_DIR)
 include $(CURDIR)/dv/tb/common/unit.mk
 
 # Unit sources: packages and wrappers, the calibration engine, the testbench top
@@ -13,7 +13,7 @@ RTL_SOURCES := $(wildcard $(MRT_RTL_ROOT)/pkg/*.sv $(MRT_RTL_ROOT)/common/*.sv $
 TB_SOURCES := $(TB_DIR)/mrt_cal_tb.sv
 CPP_SOURCES := $(TB_DIR)/tb_cal.cpp $(TB_DIR)/cal_bench.cpp $(TB_DIR)/cal_model.cpp $(TB_DIR)/cal_cases.cpp \
   $(SIM_DIR)/delay_line.cpp
-CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(SIM_DIR)/delay_line.h $(SIM_DIR)/random.h $(SIM_DIR)/sim_options.h \
+CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(SIM_DIR)/delay_line.h $(SHARED_DIR)/random.h $(SIM_DIR)/sim_options.h \
   $(MODEL_DIR)/mrt_check.h $(COMMON_HEADERS)
 
 # Bound checker, when its files exist

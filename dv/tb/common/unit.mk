@@ -15,6 +15,7 @@ JOBS ?= $(shell nproc)
 TB_DIR := $(CURDIR)/dv/tb/$(UNIT)
 COMMON_DIR := $(CURDIR)/dv/tb/common
 SIM_DIR := $(CURDIR)/dv/sim
+SHARED_DIR := $(CURDIR)/dv/common
 MODEL_DIR := $(CURDIR)/dv/model
 CHECKER_DIR := $(CURDIR)/dv/checkers
 BUILD_DIR := $(MRT_BUILD_ROOT)/tb_$(UNIT)

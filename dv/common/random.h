@@ -4,7 +4,7 @@
 #include <cmath>
 #include <cstdint>
 
-namespace dpc::sim {
+namespace mrt::bench {
 
 // Same sequence on every compiler and library, so a seed names one run
 class Random {
@@ -51,4 +51,4 @@ class Random {
   double spare_ = 0.0;
 };
 
-}  // namespace dpc::sim
+}  // namespace mrt::bench

@@ -5,7 +5,7 @@
 #include <string>
 #include <vector>
 
-namespace mrt::sim {
+namespace mrt::bench {
 
 struct CheckResult {
   std::string name;
@@ -36,4 +36,4 @@ class Report {
   std::vector<CheckResult> results_;
 };
 
-}  // namespace mrt::sim
+}  // namespace mrt::bench

@@ -4,7 +4,7 @@
 
 #include <ostream>
 
-namespace mrt::sim {
+namespace mrt::bench {
 
 void Report::check(const std::string& name, bool passed, const std::string& figures,
                    const std::vector<std::string>& misses) {
@@ -59,4 +59,4 @@ int Report::finish() {
   return ok ? 0 : 1;
 }
 
-}  // namespace mrt::sim
+}  // namespace mrt::bench

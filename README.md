@@ -446,7 +446,6 @@ That list is empty at present: every test of the block passes.
   event is open.
 - The event log takes about 11,000 cells of the block's 51,000, mostly its
   16 entries and the steering that writes up to 29 requests of one cycle.
-- `mrt_dpc_sim` holds its own copies of the buck bench's APB master, report
-  and random source (`dv/dpc/sim/apb_master.*`, `report.*`, `random.h`),
-  which differ only in their namespace, and its register slave front end
-  repeats the buck controller's. They are not yet shared.
+- The register slave front end of `mrt_dpc_sim` repeats the buck bench's.
+  The APB master, the report and the random source are shared by both
+  benches from `dv/common/`.
