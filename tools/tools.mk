@@ -204,7 +204,7 @@ POPPY ?= poppy
 CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
 # Every harness source but the stand-ins for a build without RTL or model
-GATE_SIM_SOURCES := $(filter-out %/dut_none.cpp %/model_none.cpp,$(sort $(wildcard $(CURDIR)/dv/sim/*.cpp))) \
+GATE_SIM_SOURCES := $(filter-out %/dut_none.cpp %/model_none.cpp,$(sort $(wildcard $(CURDIR)/dv/sim/*.cpp $(CURDIR)/dv/common/*.cpp))) \
   $(addprefix $(CURDIR)/,$(shell grep -L 'int main' dv/model/*.cpp))
 GATE_TEST_NAMES := top_coarse_600k top_rand_init
 GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
@@ -229,7 +229,7 @@ gate-test: synth
 	@$(POPPY) verilate --cc --exe --build -j $(JOBS) --top-module $(TOP) \
 	  --x-assign unique --x-initial unique -Wno-fatal \
 	  -Mdir $(GATE_DIR)/sim/obj -o $(GATE_DIR)/sim/mrt_sim \
-	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/dv/model -DMRT_ENABLE_TRACKING=1 -DMRT_ENABLE_SHEDDING=1 -DMRT_CHECKERS=0 -DMRT_COVERAGE=0" \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sim -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -DMRT_ENABLE_TRACKING=1 -DMRT_ENABLE_SHEDDING=1 -DMRT_CHECKERS=0 -DMRT_COVERAGE=0" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(CELL_MODELS) $(GATE_NETLIST_PATH) $(GATE_SIM_SOURCES) > $(GATE_DIR)/sim/build.log 2>&1 \
 	  || { tail -n 40 $(GATE_DIR)/sim/build.log; echo "gate-test: build FAILED"; exit 1; }
