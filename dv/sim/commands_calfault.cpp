@@ -856,10 +856,12 @@ int scenario_drain_stop(Session& session) {
   } else {
     session.enable_rail();
   }
-  // Allow the restart as long as the first start took, and at least 300 us
+  // Allow the restart as long as the first start took, and at least 300 us,
+  // plus the minimum off time that FAULT_OFF keeps after a shutdown
   const uint64_t pgood_before = bench.rail().pgood_rise_ps();
   const uint64_t first_start_ps = pgood_before > first_enable_ps ? pgood_before - first_enable_ps : 0;
-  const uint64_t restart_budget_ps = std::max(kPgoodBudgetPs, first_start_ps);
+  const uint64_t off_time_ps = shutdown ? uint64_t{read_field(session, "HICCUP_CFG", "WAIT_US")} * kPsPerUs : 0;
+  const uint64_t restart_budget_ps = std::max(kPgoodBudgetPs, first_start_ps) + off_time_ps;
   const bool back = run_until_true(session, restart_ps + restart_budget_ps, [&] {
     return bench.outputs().pgood;
   });

@@ -31,6 +31,10 @@ constexpr uint64_t kResponseBudgetPs = 400 * kPsPerUs;
 constexpr uint64_t kRecoveryPs = 60 * kPsPerUs;
 constexpr uint64_t kClearToRestartEdges = 40;
 
+// SOFTSTART is read back only when it lasts past a few STATUS reads before
+// the first code step
+constexpr uint64_t kSoftstartReadEdges = 3 * kStatusPollPs / kClockPeriodPs;
+
 // Second load pulse of the hiccup-limit run, after power good returns
 constexpr uint64_t kPulseUpPs = 5 * kPsPerUs;
 constexpr uint64_t kPulseDownPs = 35 * kPsPerUs;
@@ -40,15 +44,13 @@ constexpr int kSourceRail = 2;
 constexpr int kCauseOvervoltage = 9;
 constexpr int kCauseUndervoltage = 10;
 constexpr int kCausePhaseOvercurrent = 11;
+constexpr int kCauseTotalOvercurrent = 12;
 constexpr int kCauseOvertemp = 13;
 constexpr int kCauseHiccupLimit = 14;
 constexpr int kActionLogged = 0;
 constexpr int kActionLatch = 4;
 constexpr int kActionShutdown = 5;
 constexpr int kActionHiccup = 6;
-
-// The specification gives no action for the hiccup-limit entry
-constexpr int kActionUnstated = -1;
 
 constexpr uint32_t kStateOff = 0;
 constexpr uint32_t kStateCalibrate = 1;
@@ -61,7 +63,10 @@ constexpr uint32_t kStateLatched = 6;
 constexpr uint64_t kIsnsMinSpacing = 27;
 constexpr int kCorrectionShift = 11;
 
-enum class Cause { kOv, kUv, kOcPhase, kOt };
+// Load step of the undervoltage restarts, after power good returns
+constexpr uint64_t kRestepPs = 5 * kPsPerUs;
+
+enum class Cause { kOv, kUv, kOcPhase, kOt, kOcTotal };
 enum class Response { kLatch = 0, kShutdown = 1, kHiccup = 2, kLog = 3 };
 
 const char* const kStateNames[] = {"OFF", "CALIBRATE", "SOFTSTART", "REGULATE", "FAULT_OFF", "HICCUP_WAIT", "LATCHED", "?"};
@@ -103,6 +108,8 @@ struct Limits {
   uint32_t uv_count = 1;
   uint32_t oc_limit = 0;
   uint32_t oc_count = 1;
+  uint32_t total_limit = 0;
+  uint32_t total_count = 1;
   uint32_t ot_limit = 0;
   uint32_t ot_hysteresis = 0;
   uint32_t hiccup_wait_us = 0;
@@ -155,22 +162,38 @@ class ProtectWatch : public PortObserver {
       set_flag(run_ >= needed, sample.cycle + 1, 0);
     }
 
-    // Per-phase overcurrent after COUNT sets, flags of phase p at v+4+p
-    if (sample.isns_valid && cause_ == Cause::kOcPhase &&
-        (last_set_ == 0 || sample.cycle >= last_set_ + kIsnsMinSpacing)) {
+    // Overcurrent counts per set; the set is accepted in cycle v, the one
+    // before the edge that registers it
+    const bool overcurrent = cause_ == Cause::kOcPhase || cause_ == Cause::kOcTotal;
+    if (sample.isns_valid && overcurrent && (last_set_ == 0 || sample.cycle >= last_set_ + kIsnsMinSpacing)) {
       last_set_ = sample.cycle;
-      int lowest = -1;
+      const uint64_t accepted = sample.cycle - 1;
+      int64_t total = 0;
       for (int phase = 0; phase < kNumPhases; ++phase) {
-        if (((mask_ >> phase) & 1u) == 0) continue;
         const int64_t corrected = ((static_cast<int64_t>(sample.isns_sample[phase]) - limits_.isns_offset[phase]) *
                                    static_cast<int64_t>(limits_.isns_gain[phase])) >> kCorrectionShift;
+        total += corrected;
+        if (cause_ != Cause::kOcPhase || ((mask_ >> phase) & 1u) == 0) continue;
         extreme_ = std::max(extreme_, static_cast<int>(corrected));
-        if (corrected > static_cast<int64_t>(limits_.oc_limit) && lowest < 0) lowest = phase;
+        phase_runs_[phase] = corrected > static_cast<int64_t>(limits_.oc_limit) ? phase_runs_[phase] + 1 : 0;
       }
-      run_ = lowest >= 0 ? run_ + 1 : 0;
-      const bool flag = run_ >= std::max<uint32_t>(limits_.oc_count, 1);
-      // The set is accepted in the cycle before the edge that registers it
-      set_flag(flag, sample.cycle - 1 + 4 + static_cast<uint64_t>(std::max(lowest, 0)), lowest);
+
+      // Flag of phase p at v+4+p, so the lowest phase over raises the condition
+      if (cause_ == Cause::kOcPhase) {
+        for (int phase = 0; phase < kNumPhases; ++phase) {
+          phase_flags_[phase] = phase_runs_[phase] >= std::max<uint32_t>(limits_.oc_count, 1);
+          int lowest = -1;
+          for (int other = kNumPhases - 1; other >= 0; --other) lowest = phase_flags_[other] ? other : lowest;
+          set_flag(lowest >= 0, accepted + 4 + static_cast<uint64_t>(phase), lowest);
+        }
+      }
+
+      // Sum of all eight corrected samples at v+12
+      if (cause_ == Cause::kOcTotal) {
+        extreme_ = std::max(extreme_, static_cast<int>(total));
+        run_ = total > static_cast<int64_t>(limits_.total_limit) ? run_ + 1 : 0;
+        set_flag(run_ >= std::max<uint32_t>(limits_.total_count, 1), accepted + 12, 0);
+      }
     }
 
     // Over-temperature with hysteresis
@@ -221,6 +244,8 @@ class ProtectWatch : public PortObserver {
   bool flag_ = false;
   uint32_t run_ = 0;
   uint64_t last_set_ = 0;
+  std::array<uint32_t, kNumPhases> phase_runs_{};
+  std::array<bool, kNumPhases> phase_flags_{};
   int extreme_ = 0;
 
   void set_flag(bool flag, uint64_t edge, int index) {
@@ -233,6 +258,15 @@ struct StateRead {
   uint64_t edge = 0;
   uint32_t state = 0;
   uint32_t hiccups = 0;
+};
+
+// One rail entry as the specification gives it; a raising edge of 0 leaves
+// its stamp unchecked
+struct ExpectedEntry {
+  int cause = 0;
+  int action = 0;
+  int index = 0;
+  uint64_t raised = 0;
 };
 
 class Protect {
@@ -253,17 +287,21 @@ class Protect {
   std::vector<StateRead> reads_;
   size_t arm_log_ = 0;
   int oc_index_ = -1;
+  uint64_t tick_phase_ = 0;
+  bool tick_known_ = false;
 
   const char* cause_name() const {
-    static const char* const names[] = {"overvoltage", "undervoltage", "per-phase overcurrent", "over-temperature"};
+    static const char* const names[] = {"overvoltage", "undervoltage", "per-phase overcurrent", "over-temperature",
+                                        "total overcurrent"};
     return names[static_cast<int>(cause_)];
   }
   int cause_code() const {
-    static const int codes[] = {kCauseOvervoltage, kCauseUndervoltage, kCausePhaseOvercurrent, kCauseOvertemp};
+    static const int codes[] = {kCauseOvervoltage, kCauseUndervoltage, kCausePhaseOvercurrent, kCauseOvertemp,
+                                kCauseTotalOvercurrent};
     return codes[static_cast<int>(cause_)];
   }
   std::string response_register() const {
-    static const char* const names[] = {"OV_CFG", "UV_CFG", "OC_PHASE_CFG", "OT_CFG"};
+    static const char* const names[] = {"OV_CFG", "UV_CFG", "OC_PHASE_CFG", "OT_CFG", "OC_TOTAL_CFG"};
     return names[static_cast<int>(cause_)];
   }
   uint64_t now_edge() const { return bench_.now_ps() / kClockPeriodPs; }
@@ -278,16 +316,26 @@ class Protect {
   std::string describe(const LogEntry& entry) const;
   std::string state_name(uint32_t state) const { return kStateNames[std::min<uint32_t>(state, 7)]; }
 
+  uint64_t counted_rise_after(uint64_t edge) const;
+  uint64_t clear_cycle_after(uint64_t raised_edge) const;
+  void find_tick_phase();
+  uint64_t first_tick_from(uint64_t cycle) const;
+  uint64_t expected_leave(uint64_t entry_edge, uint64_t clear_cycle) const;
+  uint64_t expected_first_step(uint64_t entry_edge, uint64_t clear_cycle) const;
+  int entry_index(const Edge& rise) const { return cause_ == Cause::kOcPhase ? rise.index : 0; }
+
   void check_condition(const Edge* rise, uint64_t arm_edge);
-  void check_stamp(const std::string& name, const LogEntry* entry, uint64_t raised_edge);
   void check_stages_off(const std::string& name, uint64_t from_edge, uint64_t to_edge);
-  void check_response_timing(const Edge& rise, uint64_t down_edge);
-  void check_alert(uint64_t down_edge);
-  void check_softstart(const std::string& name, uint64_t from_edge);
+  uint64_t check_response_timing(const std::string& name, uint64_t raised, bool from_regulation);
+  void check_restart_edge(const std::string& name, uint64_t restart, uint64_t expected, uint64_t entry_edge,
+                          uint64_t clear_cycle);
+  void check_softstart(const std::string& name, uint64_t from_edge, uint64_t to_edge = UINT64_MAX);
   void check_states(const std::string& name, uint64_t from_edge, uint64_t to_edge, uint32_t state);
-  void check_entries(const std::vector<std::pair<int, int>>& expected);
+  void check_counts(const std::string& name, uint64_t from_edge, uint64_t to_edge, uint32_t count);
+  void check_entries(const std::vector<ExpectedEntry>& expected);
   void move_load_after_fault();
   uint64_t clear_and_restart(uint64_t down_edge);
+  uint64_t run_restart_bound(uint64_t raised, std::vector<ExpectedEntry>& expected);
 };
 
 void Protect::read_limits() {
@@ -301,6 +349,9 @@ void Protect::read_limits() {
   session_.read("OC_PHASE_CFG", word);
   limits_.oc_limit = session_.field_of("OC_PHASE_CFG", "LIMIT", word);
   limits_.oc_count = session_.field_of("OC_PHASE_CFG", "COUNT", word);
+  session_.read("OC_TOTAL_CFG", word);
+  limits_.total_limit = session_.field_of("OC_TOTAL_CFG", "LIMIT", word);
+  limits_.total_count = session_.field_of("OC_TOTAL_CFG", "COUNT", word);
   session_.read("OT_CFG", word);
   limits_.ot_limit = session_.field_of("OT_CFG", "LIMIT", word);
   limits_.ot_hysteresis = session_.field_of("OT_CFG", "HYSTERESIS", word);
@@ -365,6 +416,64 @@ uint64_t Protect::dac_up_edge(uint64_t from_edge) const {
     if (outputs[edge].dac != 0) return edge;
   }
   return 0;
+}
+
+// Cycle F in which the condition rises after an edge, or 0. Undervoltage
+// counts only in REGULATE, which power good shows in the same cycle, so a
+// flag that stands at the REGULATE entry rises there.
+uint64_t Protect::counted_rise_after(uint64_t edge) const {
+  const Edge* rise = watch_->rise_after(edge);
+  if (rise == nullptr) return 0;
+  if (cause_ != Cause::kUv) return rise->edge;
+  const Edge* fall = watch_->fall_after(rise->edge);
+  const auto& outputs = watch_->outputs();
+  const uint64_t last = fall != nullptr ? fall->edge : outputs.size();
+  for (uint64_t cycle = rise->edge; cycle < last && cycle < outputs.size(); ++cycle) {
+    if (outputs[cycle].pgood) return cycle;
+  }
+  return fall != nullptr ? counted_rise_after(fall->edge) : 0;
+}
+
+// First cycle after a response in which the flag is low; undervoltage is
+// masked from the edge at which power good falls
+uint64_t Protect::clear_cycle_after(uint64_t raised_edge) const {
+  const uint64_t entry = raised_edge + 1;
+  if (cause_ == Cause::kUv) return entry;
+  const Edge* fall = watch_->fall_after(raised_edge);
+  if (fall == nullptr) return 0;
+  return std::max(fall->edge, entry);
+}
+
+// Tick phase from the first soft-start: a tick in cycle t steps the code at
+// edge t+1
+void Protect::find_tick_phase() {
+  const uint64_t first = dac_up_edge(1);
+  tick_known_ = first != 0;
+  if (tick_known_) tick_phase_ = (first - 1) % (limits_.tick_div + 1);
+}
+
+uint64_t Protect::first_tick_from(uint64_t cycle) const {
+  const uint64_t period = limits_.tick_div + 1;
+  const uint64_t offset = (tick_phase_ + period - cycle % period) % period;
+  return cycle + offset;
+}
+
+// First soft-start step after a fault state entered at edge S. Ticks in
+// cycles S and later count, each from the edge after it. The state is left
+// at the edge after the first cycle in which WAIT_US ticks are counted and
+// the condition has been seen clear, and the code steps at the edge after
+// the first tick in SOFTSTART.
+uint64_t Protect::expected_leave(uint64_t entry_edge, uint64_t clear_cycle) const {
+  const uint64_t period = limits_.tick_div + 1;
+  uint64_t counted = entry_edge;
+  if (limits_.hiccup_wait_us > 0) {
+    counted = first_tick_from(entry_edge) + uint64_t{limits_.hiccup_wait_us - 1} * period + 1;
+  }
+  return std::max(counted, clear_cycle) + 1;
+}
+
+uint64_t Protect::expected_first_step(uint64_t entry_edge, uint64_t clear_cycle) const {
+  return first_tick_from(expected_leave(entry_edge, clear_cycle)) + 1;
 }
 
 std::vector<LogEntry> Protect::rail_entries() const {
@@ -433,6 +542,20 @@ void Protect::check_condition(const Edge* rise, uint64_t arm_edge) {
       if (watch_->extreme() <= static_cast<int>(limits_.oc_limit)) misses.push_back("no corrected sample over the limit");
       break;
     }
+    case Cause::kOcTotal: {
+      double worst = 0.0;
+      for (const auto& point : bench_.rail().points()) {
+        if (point.time_ps < from_ps || point.time_ps > to_ps) continue;
+        double total = 0.0;
+        for (int phase = 0; phase < session_.enabled_phases(); ++phase) total += point.phase_current[phase];
+        worst = std::max(worst, total);
+      }
+      figures = format("OC_TOTAL_CFG.LIMIT %.1f A, COUNT %u: highest corrected sum %.1f A, largest total inductor "
+                       "current %.1f A",
+                       limits_.total_limit / 10.0, limits_.total_count, watch_->extreme() / 10.0, worst);
+      if (watch_->extreme() <= static_cast<int>(limits_.total_limit)) misses.push_back("no corrected sum over the limit");
+      break;
+    }
     case Cause::kOt: {
       const double limit = limits_.ot_limit * kTempLsbC;
       const double temp = bench_.temperature_at(to_ps);
@@ -443,21 +566,6 @@ void Protect::check_condition(const Edge* rise, uint64_t arm_edge) {
     }
   }
   report_.check("condition", misses.empty(), figures, misses);
-}
-
-// Stamp of the cycle that raised the cause, to the resolution of the
-// microsecond count whose phase the specification leaves open
-void Protect::check_stamp(const std::string& name, const LogEntry* entry, uint64_t raised_edge) {
-  if (entry == nullptr) {
-    report_.fail(name, "no entry to check");
-    return;
-  }
-  const uint64_t release_ps = bench_.reset_release_edge() * kClockPeriodPs;
-  const double raised_us = ps_to_us(raised_edge * kClockPeriodPs - release_ps);
-  const double offset = raised_us - entry->time_us;
-  report_.check(name, offset > -1.0 && offset < 1.0,
-                format("stamp %u us, cause raised %.3f us after reset release", entry->time_us, raised_us),
-                {format("stamp %u us is %.3f us from the raising cycle", entry->time_us, offset)});
 }
 
 void Protect::check_stages_off(const std::string& name, uint64_t from_edge, uint64_t to_edge) {
@@ -481,43 +589,68 @@ void Protect::check_stages_off(const std::string& name, uint64_t from_edge, uint
                 misses);
 }
 
-// The flag registers at E0+1 and the state one edge later at the earliest,
-// so the stages fall from E0+3; the entry carries the action and is in the
-// log from t+3, so the state has changed by then and the stages fall by t+4
-void Protect::check_response_timing(const Edge& rise, uint64_t down_edge) {
-  const uint64_t first = rise.edge + 2;
-  const uint64_t last = rise.edge + 4;
-  report_.check("response timing", down_edge >= first && down_edge <= last,
-                format("condition raised in cycle %llu, every ps_en_o low from edge %llu (cycle t+%lld), allowed t+2 "
-                       "to t+4",
-                       static_cast<unsigned long long>(rise.edge), static_cast<unsigned long long>(down_edge),
-                       static_cast<long long>(down_edge) - static_cast<long long>(rise.edge)),
-                {format("stages fell at edge %llu, condition raised in cycle %llu",
-                        static_cast<unsigned long long>(down_edge), static_cast<unsigned long long>(rise.edge))});
-}
-
-// The stages fall at the edge after the first cycle in the fault state, and
-// the alert is high in exactly the cycles of a fault state or a full log
-void Protect::check_alert(uint64_t down_edge) {
+// The state, power good and the alert change at edge F+1, and every stage
+// enable and pulse is low from edge F+2
+uint64_t Protect::check_response_timing(const std::string& name, uint64_t raised, bool from_regulation) {
   const auto& outputs = watch_->outputs();
-  uint64_t alert = 0;
-  for (uint64_t edge = down_edge > 64 ? down_edge - 64 : 0; edge < outputs.size() && alert == 0; ++edge) {
-    alert = outputs[edge].alert ? edge : 0;
+  std::vector<std::string> misses;
+  if (raised + 3 > outputs.size()) {
+    report_.fail(name, format("the run ended before edge %llu", static_cast<unsigned long long>(raised + 2)));
+    return 0;
   }
-  report_.check("fault alert", down_edge != 0 && alert + 1 == down_edge,
-                format("fault_alert_o high from edge %llu, every ps_en_o low from edge %llu, expected one edge before",
-                       static_cast<unsigned long long>(alert), static_cast<unsigned long long>(down_edge)));
+  const Outputs& before = outputs[raised];
+  const Outputs& entry = outputs[raised + 1];
+  const Outputs& off = outputs[raised + 2];
+  if (from_regulation && !before.pgood) misses.push_back("power good already low at edge F");
+  if (entry.pgood) misses.push_back("power good still high at edge F+1");
+  if (!entry.alert) misses.push_back("fault_alert_o low at edge F+1");
+  if (before.ps_en != 0 && entry.ps_en == 0) misses.push_back("every ps_en_o already low at edge F+1");
+  if (off.ps_en != 0 || off.pwm != 0) {
+    misses.push_back(format("edge F+2: ps_en_o %02x, ps_pwm_o %02x", off.ps_en, off.pwm));
+  }
+  report_.check(name, misses.empty(),
+                format("condition raised at edge F = %llu (%.3f us): at F+1 power good %d, alert %d, stages %02x; at "
+                       "F+2 stages %02x, pulses %02x; alert at F %d",
+                       static_cast<unsigned long long>(raised), ps_to_us(raised * kClockPeriodPs), entry.pgood,
+                       entry.alert, entry.ps_en, off.ps_en, off.pwm, before.alert),
+                misses);
+  return raised + 2;
 }
 
-// Code from 0 in steps of SS_STEP at the ticks up to VBOOT
-void Protect::check_softstart(const std::string& name, uint64_t from_edge) {
+// First soft-start step exactly where the off-time rule puts it
+void Protect::check_restart_edge(const std::string& name, uint64_t restart, uint64_t expected, uint64_t entry_edge,
+                                 uint64_t clear_cycle) {
+  std::vector<std::string> misses;
+  if (!tick_known_) misses.push_back("the tick phase is unknown, since the first soft-start was not seen");
+  if (restart == 0) misses.push_back("the code never left 0");
+  if (clear_cycle == 0) misses.push_back("the condition never cleared in the samples");
+  if (misses.empty() && restart != expected) {
+    misses.push_back(format("first soft-start step at edge %llu, %lld edges from the expected %llu",
+                            static_cast<unsigned long long>(restart),
+                            static_cast<long long>(restart) - static_cast<long long>(expected),
+                            static_cast<unsigned long long>(expected)));
+  }
+  report_.check(name, misses.empty(),
+                format("fault state from edge %llu, condition clear in cycle %llu, HICCUP_CFG.WAIT_US %u: first "
+                       "soft-start step at edge %llu (%.3f us after the entry), expected %llu",
+                       static_cast<unsigned long long>(entry_edge), static_cast<unsigned long long>(clear_cycle),
+                       limits_.hiccup_wait_us, static_cast<unsigned long long>(restart),
+                       ps_to_us((restart - std::min(restart, entry_edge)) * kClockPeriodPs),
+                       static_cast<unsigned long long>(expected)),
+                misses);
+}
+
+// Code from 0 in steps of SS_STEP at the ticks up to VBOOT, or up to the
+// edge that answers the next response
+void Protect::check_softstart(const std::string& name, uint64_t from_edge, uint64_t to_edge) {
   std::vector<std::string> misses;
   const auto& outputs = watch_->outputs();
   uint32_t code = 0;
   uint64_t steps = 0;
   uint64_t last_step = 0;
   const uint64_t tick = limits_.tick_div + 1;
-  for (uint64_t edge = from_edge; edge < outputs.size() && code < limits_.vboot; ++edge) {
+  const uint64_t last = std::min<uint64_t>(outputs.size(), to_edge);
+  for (uint64_t edge = from_edge; edge < last && code < limits_.vboot; ++edge) {
     if (outputs[edge].dac == code) continue;
     const uint32_t expected = std::min(code + limits_.ss_step, limits_.vboot);
     if (outputs[edge].dac != expected && misses.size() < 5) {
@@ -534,10 +667,13 @@ void Protect::check_softstart(const std::string& name, uint64_t from_edge) {
     code = outputs[edge].dac;
     ++steps;
   }
-  if (code != limits_.vboot) misses.push_back(format("the code reached %u, not VBOOT %u", code, limits_.vboot));
+  const bool cut = to_edge != UINT64_MAX;
+  if (!cut && code != limits_.vboot) misses.push_back(format("the code reached %u, not VBOOT %u", code, limits_.vboot));
+  if (steps == 0) misses.push_back("the code never stepped");
   report_.check(name, misses.empty(),
-                format("%llu steps of %u from edge %llu up to %u", static_cast<unsigned long long>(steps),
-                       limits_.ss_step, static_cast<unsigned long long>(from_edge), code),
+                format("%llu steps of %u from edge %llu up to %u%s", static_cast<unsigned long long>(steps),
+                       limits_.ss_step, static_cast<unsigned long long>(from_edge), code,
+                       cut ? format(" before edge %llu", static_cast<unsigned long long>(to_edge)).c_str() : ""),
                 misses);
 }
 
@@ -558,39 +694,67 @@ void Protect::check_states(const std::string& name, uint64_t from_edge, uint64_t
                 misses);
 }
 
-// Every entry since the rail was armed, in order: source rail, cause and action
-void Protect::check_entries(const std::vector<std::pair<int, int>>& expected) {
+void Protect::check_counts(const std::string& name, uint64_t from_edge, uint64_t to_edge, uint32_t count) {
+  std::vector<std::string> misses;
+  int reads = 0;
+  for (const auto& read : reads_) {
+    if (read.edge < from_edge || read.edge > to_edge) continue;
+    ++reads;
+    if (read.hiccups != count && misses.size() < 5) {
+      misses.push_back(format("edge %llu: HICCUP_COUNT %u", static_cast<unsigned long long>(read.edge), read.hiccups));
+    }
+  }
+  if (reads == 0) misses.push_back("no STATUS read in the span");
+  report_.check(name, misses.empty(),
+                format("%d STATUS reads from %.3f us to %.3f us show HICCUP_COUNT %u", reads,
+                       ps_to_us(from_edge * kClockPeriodPs), ps_to_us(to_edge * kClockPeriodPs), count),
+                misses);
+}
+
+// Every entry since the rail was armed, in order: source rail, index, cause,
+// action, repeat count 1 and the stamp of the raising cycle
+void Protect::check_entries(const std::vector<ExpectedEntry>& expected) {
   const std::vector<LogEntry> entries = rail_entries();
   std::vector<std::string> misses;
   std::string seen;
-  for (const auto& entry : entries) seen += format(" %d/%d", entry.cause, entry.action);
+  for (const auto& entry : entries) seen += format(" %d/%d/%d", entry.cause, entry.action, entry.index);
   if (entries.size() != expected.size()) {
     misses.push_back(format("%zu entries, expected %zu", entries.size(), expected.size()));
   }
+  const uint64_t release_ps = bench_.reset_release_edge() * kClockPeriodPs;
   for (size_t index = 0; index < std::min(entries.size(), expected.size()); ++index) {
     const LogEntry& entry = entries[index];
-    // Only an overcurrent entry has an index that the specification gives
-    const bool index_good = entry.cause != kCausePhaseOvercurrent || entry.index == oc_index_;
-    const bool action_good = expected[index].second < 0 || entry.action == expected[index].second;
-    if (entry.source != kSourceRail || entry.cause != expected[index].first || !action_good ||
-        entry.repeats != 1 || !index_good) {
-      misses.push_back(format("entry %zu: %s, expected rail cause %d action %d repeats 1", index, describe(entry).c_str(),
-                              expected[index].first, expected[index].second));
+    const ExpectedEntry& want = expected[index];
+    if (entry.source != kSourceRail || entry.cause != want.cause || entry.action != want.action ||
+        entry.repeats != 1 || entry.index != want.index) {
+      misses.push_back(format("entry %zu: %s, expected rail index %d cause %d action %d repeats 1", index,
+                              describe(entry).c_str(), want.index, want.cause, want.action));
+    }
+
+    // The phase of the microsecond count is not given, so the stamp may be
+    // up to 1 us from the raising cycle
+    if (want.raised != 0) {
+      const double offset = ps_to_us(want.raised * kClockPeriodPs - release_ps) - entry.time_us;
+      if (offset <= -1.0 || offset >= 1.0) {
+        misses.push_back(format("entry %zu: stamp %u us is %.3f us from the raising edge %llu", index, entry.time_us,
+                                offset, static_cast<unsigned long long>(want.raised)));
+      }
     }
   }
   std::string wanted;
-  for (const auto& item : expected) {
-    wanted += item.second < 0 ? format(" %d/any", item.first) : format(" %d/%d", item.first, item.second);
-  }
-  report_.check("cause log", misses.empty(),
-                format("cause/action logged:%s, expected:%s", seen.empty() ? " none" : seen.c_str(), wanted.c_str()),
+  for (const auto& item : expected) wanted += format(" %d/%d/%d", item.cause, item.action, item.index);
+  report_.check("cause log",
+                misses.empty(),
+                format("cause/action/index logged:%s, expected:%s", seen.empty() ? " none" : seen.c_str(),
+                       wanted.c_str()),
                 misses);
 }
 
 // Take the load back to its first value so that the restart can regulate
 void Protect::move_load_after_fault() {
   const SimOptions& options = session_.options();
-  if (cause_ != Cause::kOcPhase) return;
+  const bool overcurrent = cause_ == Cause::kOcPhase || cause_ == Cause::kOcTotal;
+  if (!overcurrent && !(options.persistent && cause_ == Cause::kUv)) return;
   bench_.plant().move_load(bench_.now_ps() * 1e-12, options.load.from);
   report_.out() << format("  %.3f us: load back to %.1f A\n", ps_to_us(bench_.now_ps()), options.load.from);
 }
@@ -620,6 +784,93 @@ uint64_t Protect::clear_and_restart(uint64_t down_edge) {
   return bench_.now_ps();
 }
 
+// A condition that returns after every restart: HICCUP_CFG.MAX shutdowns,
+// each left by the off-time rule, then the latch with the hiccup-limit entry
+uint64_t Protect::run_restart_bound(uint64_t raised, std::vector<ExpectedEntry>& expected) {
+  const SimOptions& options = session_.options();
+  std::ostream& out = report_.out();
+  uint64_t last_down = raised + 2;
+  std::vector<std::string> gaps;
+  for (uint32_t restart = 1; restart <= limits_.hiccup_max; ++restart) {
+    const std::string label = format(" %u", restart);
+    const uint64_t entry_edge = raised + 1;
+
+    // Off for the minimum time, then soft-start from 0
+    uint64_t restart_edge = 0;
+    const uint64_t budget = bench_.now_ps() + kRestartBudgetPs;
+    while (bench_.now_ps() < budget && restart_edge == 0) {
+      run_watching(std::min(budget, bench_.now_ps() + kPsPerUs));
+      restart_edge = dac_up_edge(raised + 2);
+    }
+    const uint64_t clear_cycle = clear_cycle_after(raised);
+    const uint64_t expected_step = expected_first_step(entry_edge, clear_cycle);
+    check_restart_edge("restart" + label + " after the off time", restart_edge, expected_step, entry_edge, clear_cycle);
+    if (restart_edge == 0) return 0;
+    // The soft-start hold can release the stages before the first code step
+    const uint64_t leave = expected_leave(entry_edge, clear_cycle);
+    check_stages_off("stages off in FAULT_OFF" + label, raised + 2, std::min(leave, restart_edge));
+    check_states("FAULT_OFF" + label, entry_edge + 8, leave - 8, kStateFaultOff);
+    if (restart_edge > leave + kSoftstartReadEdges) {
+      check_states("SOFTSTART entry" + label, leave + 8, restart_edge, kStateSoftstart);
+    }
+    check_counts("hiccup count" + label, entry_edge + 8, restart_edge, restart);
+    gaps.push_back(format("%.3f", ps_to_us((restart_edge - entry_edge) * kClockPeriodPs)));
+
+    // The undervoltage load steps again soon after power good returns
+    if (cause_ == Cause::kUv) {
+      const bool back = run_watching(bench_.now_ps() + kRestartBudgetPs, 99, true);
+      if (!back) {
+        report_.fail("power good" + label, "power good did not return after the restart");
+        return 0;
+      }
+      const uint64_t step_ps = bench_.now_ps() + kRestepPs;
+      bench_.plant().move_load(step_ps * 1e-12, options.load.to);
+      out << format("  power good at %.3f us, load to %.1f A at %.3f us\n", ps_to_us(bench_.now_ps()), options.load.to,
+                    ps_to_us(step_ps));
+    }
+
+    // The next response, a latch once the count stands at MAX
+    const bool last = restart == limits_.hiccup_max;
+    const uint32_t state = last ? kStateLatched : kStateFaultOff;
+    const uint64_t from_edge = now_edge();
+    const bool seen = run_watching(bench_.now_ps() + kRestartBudgetPs, state);
+    const uint64_t next = counted_rise_after(restart_edge);
+    if (!seen || next == 0) {
+      report_.fail("response" + format(" %u", restart + 1),
+                   format("no %s after restart %u (from %.3f us)", last ? "latch" : "shutdown", restart,
+                          ps_to_us(from_edge * kClockPeriodPs)));
+      session_.print_log();
+      return 0;
+    }
+    const Edge* rise = watch_->rise_after(restart_edge);
+    const int index = rise != nullptr ? entry_index(*rise) : -1;
+    out << format("%s raised again at edge %llu (%.3f us), %s\n", cause_name(), static_cast<unsigned long long>(next),
+                  ps_to_us(next * kClockPeriodPs), last ? "latch expected" : "shutdown expected");
+    check_softstart("restart soft-start" + label, restart_edge - 1, cause_ == Cause::kUv ? UINT64_MAX : next + 1);
+    last_down = check_response_timing("response timing" + format(" %u", restart + 1), next, cause_ == Cause::kUv);
+    expected.push_back({cause_code(), last ? kActionLatch : kActionShutdown, index, next});
+    if (cause_ == Cause::kUv && !last) move_load_after_fault();
+    raised = next;
+  }
+
+  // Held in LATCHED with the count at MAX
+  run_watching(bench_.now_ps() + kLatchHoldPs);
+  expected.push_back({kCauseHiccupLimit, kActionLatch, 0, raised});
+  check_states("latched at the restart bound", raised + 1 + kStatusPollPs / kClockPeriodPs, now_edge(), kStateLatched);
+  check_counts("hiccup count at the latch", raised + 1 + kStatusPollPs / kClockPeriodPs, now_edge(),
+               limits_.hiccup_max);
+  out << "  FAULT_OFF entry to the first soft-start step in us:";
+  for (const auto& gap : gaps) out << " " << gap;
+  out << "\n";
+
+  // Restart with the stimulus removed
+  bench_.plant().move_load(bench_.now_ps() * 1e-12, options.load.from);
+  out << format("  %.3f us: load back to %.1f A\n", ps_to_us(bench_.now_ps()), options.load.from);
+  const uint64_t window = clear_and_restart(last_down);
+  run_watching(bench_.now_ps() + 20 * kPsPerUs);
+  return window;
+}
+
 int Protect::run() {
   const SimOptions& options = session_.options();
   std::ostream& out = report_.out();
@@ -636,6 +887,14 @@ int Protect::run() {
   bench_.add_observer(&watch);
   session_.enable_rail();
   if (!configured) return report_.finish();
+  if (options.persistent && response_ != Response::kShutdown) {
+    report_.fail("setup", "--persistent needs the shutdown response");
+    return report_.finish();
+  }
+  if (options.persistent && cause_ != Cause::kUv && cause_ != Cause::kOcPhase && cause_ != Cause::kOcTotal) {
+    report_.fail("setup", "--persistent needs uv, oc_phase or oc_total");
+    return report_.finish();
+  }
 
   int oc_phase = -1;
   if (cause_ == Cause::kOcPhase) {
@@ -659,6 +918,7 @@ int Protect::run() {
   const StateRead armed = read_state();
   const uint64_t pgood_ps = bench_.rail().pgood_rise_ps();
   arm_log_ = session_.log().size();
+  find_tick_phase();
   {
     std::vector<std::string> misses;
     if (pgood_ps == 0) misses.push_back("power good never rose before the event");
@@ -667,12 +927,15 @@ int Protect::run() {
       if (entry.source == kSourceRail) misses.push_back("rail entry before the event: " + describe(entry));
     }
     if (watch.flag()) misses.push_back("the condition already stands");
+    if (!tick_known_) misses.push_back("no soft-start step seen, so the tick phase is unknown");
     report_.check("regulation before the event", misses.empty(),
-                  format("power good at %.3f us, %s at %.3f us, %zu entries logged", ps_to_us(pgood_ps),
-                         state_name(armed.state).c_str(), ps_to_us(arm_ps), session_.log().size()),
+                  format("power good at %.3f us, %s at %.3f us, %zu entries logged, tick in cycles %llu modulo %u",
+                         ps_to_us(pgood_ps), state_name(armed.state).c_str(), ps_to_us(arm_ps), session_.log().size(),
+                         static_cast<unsigned long long>(tick_phase_), limits_.tick_div + 1),
                   misses);
     if (!misses.empty()) return report_.finish();
   }
+  check_softstart("startup soft-start", 1);
   const uint64_t arm_edge = now_edge();
   watch.reset_extreme();
 
@@ -690,24 +953,25 @@ int Protect::run() {
     seen = run_watching(budget, response_state);
   }
   const Edge* rise = watch.rise_after(arm_edge);
+  const uint64_t raised = counted_rise_after(arm_edge);
   check_condition(rise, arm_edge);
-  if (!seen || rise == nullptr) {
+  if (!seen || rise == nullptr || raised == 0) {
     report_.fail("response", format("no %s response within %.0f us of %.3f us", kResponseNames[static_cast<int>(response_)],
                                     ps_to_us(kResponseBudgetPs), ps_to_us(arm_ps)));
     session_.print_log();
     return report_.finish();
   }
-  const Edge first_rise = *rise;
+  Edge first_rise = *rise;
+  first_rise.edge = raised;
   oc_index_ = first_rise.index;
   const uint64_t response_edge = now_edge();
   out << format("%s raised in cycle %llu (%.3f us), %s seen at %.3f us\n", cause_name(),
                 static_cast<unsigned long long>(first_rise.edge), ps_to_us(first_rise.edge * kClockPeriodPs),
                 kResponseNames[static_cast<int>(response_)], ps_to_us(bench_.now_ps()));
-  const uint64_t down = stages_down_edge(first_rise.edge);
+  uint64_t down = stages_down_edge(first_rise.edge);
   if (response_ != Response::kLog) {
-    check_response_timing(first_rise, down);
-    check_alert(down);
-    move_load_after_fault();
+    down = check_response_timing("response timing", first_rise.edge, true);
+    if (!options.persistent || cause_ == Cause::kUv) move_load_after_fault();
   }
   if (cause_ == Cause::kOcPhase) {
     report_.check("overcurrent index", first_rise.index == oc_phase,
@@ -715,7 +979,8 @@ int Protect::run() {
   }
 
   // Response-specific sequence
-  std::vector<std::pair<int, int>> expected{{cause_code(), action_of(response_)}};
+  const int first_index = entry_index(first_rise);
+  std::vector<ExpectedEntry> expected{{cause_code(), action_of(response_), first_index, first_rise.edge}};
   uint64_t window_from_ps = 0;
   switch (response_) {
     case Response::kLatch: {
@@ -741,7 +1006,7 @@ int Protect::run() {
                       format("LATCHED again at %.3f us, SOFTSTART read %s, stages %s", ps_to_us(bench_.now_ps()),
                              softstart_seen ? "yes" : "no", soft ? "enabled" : "never enabled"),
                       misses);
-        expected.push_back({cause_code(), kActionLatch});
+        expected.push_back({cause_code(), kActionLatch, 0, 0});
         session_.modify(response_register(), {{"LIMIT", limits_.ot_limit + 2 * limits_.ot_hysteresis + 400}});
         session_.modify("CTRL", {{"COMMIT", 1}});
         session_.run_until(bench_.now_ps() + 25 * kPsPerUs, kLogPollPs);
@@ -751,46 +1016,25 @@ int Protect::run() {
       break;
     }
     case Response::kShutdown: {
-      // FAULT_OFF until the condition clears, then SOFTSTART
+      if (options.persistent) {
+        window_from_ps = run_restart_bound(first_rise.edge, expected);
+        if (window_from_ps == 0) return report_.finish();
+        break;
+      }
+
+      // FAULT_OFF until the condition has cleared and WAIT_US has passed, then SOFTSTART
       const bool back = run_watching(bench_.now_ps() + kRestartBudgetPs, 99, true);
-      const Edge* fall = watch.fall_after(first_rise.edge);
-      uint64_t clear_edge = fall ? fall->edge : 0;
-      // Undervoltage is masked once power good falls
-      if (cause_ == Cause::kUv) {
-        uint64_t pgood_low = down;
-        const auto& outputs = watch.outputs();
-        while (pgood_low < outputs.size() && outputs[pgood_low].pgood) ++pgood_low;
-        clear_edge = clear_edge == 0 ? pgood_low : std::min(clear_edge, pgood_low);
-      }
+      const uint64_t entry_edge = first_rise.edge + 1;
+      const uint64_t clear_cycle = clear_cycle_after(first_rise.edge);
       const uint64_t restart = dac_up_edge(down);
-      std::vector<std::string> misses;
-      if (!back) misses.push_back("power good did not return");
-      if (clear_edge == 0) misses.push_back("the condition never cleared in the samples");
-      if (restart == 0) misses.push_back("the code never left 0");
-      const uint64_t tick = limits_.tick_div + 1;
-      if (clear_edge != 0 && restart != 0 && (restart <= clear_edge || restart > clear_edge + kClearToRestartEdges + tick)) {
-        misses.push_back(format("first soft-start step at edge %llu, condition cleared in cycle %llu",
-                                static_cast<unsigned long long>(restart), static_cast<unsigned long long>(clear_edge)));
-      }
-      for (const auto& read : reads_) {
-        if (read.edge > response_edge && clear_edge != 0 && read.edge + 4 < clear_edge && read.state != kStateFaultOff) {
-          misses.push_back(format("edge %llu: %s before the condition cleared", static_cast<unsigned long long>(read.edge),
-                                  state_name(read.state).c_str()));
-          break;
-        }
-        if (read.hiccups != 0) {
-          misses.push_back(format("HICCUP_COUNT %u at edge %llu", read.hiccups, static_cast<unsigned long long>(read.edge)));
-          break;
-        }
-      }
-      check_stages_off("stages off in FAULT_OFF", down, restart ? restart : now_edge());
-      report_.check("restart when cleared", misses.empty(),
-                    format("stages off at edge %llu, condition cleared in cycle %llu (%.3f us), first soft-start step "
-                           "at edge %llu, power good again at %.3f us",
-                           static_cast<unsigned long long>(down), static_cast<unsigned long long>(clear_edge),
-                           ps_to_us(clear_edge * kClockPeriodPs), static_cast<unsigned long long>(restart),
-                           ps_to_us(bench_.now_ps())),
-                    misses);
+      report_.check("power good after the restart", back, format("power good again at %.3f us", ps_to_us(bench_.now_ps())));
+      check_restart_edge("restart when cleared", restart, expected_first_step(entry_edge, clear_cycle), entry_edge,
+                         clear_cycle);
+      const uint64_t leave = expected_leave(entry_edge, clear_cycle);
+      check_stages_off("stages off in FAULT_OFF", down, std::min(leave, restart ? restart : now_edge()));
+      check_states("FAULT_OFF", entry_edge + 8, leave - 8, kStateFaultOff);
+      if (restart > leave + kSoftstartReadEdges) check_states("SOFTSTART entry", leave + 8, restart, kStateSoftstart);
+      check_counts("hiccup count", entry_edge + 8, restart ? restart : now_edge(), 1);
       if (restart != 0) check_softstart("restart soft-start", restart - 1);
       window_from_ps = bench_.now_ps();
       run_watching(bench_.now_ps() + 20 * kPsPerUs);
@@ -807,9 +1051,11 @@ int Protect::run() {
         // The condition stands: each SOFTSTART entry is answered again until the limit
         const bool latched = run_watching(bench_.now_ps() + kRestartBudgetPs, kStateLatched);
         const uint64_t latched_edge = now_edge();
-        for (uint32_t count = 2; count <= limits_.hiccup_max; ++count) expected.push_back({cause_code(), kActionHiccup});
-        expected.push_back({cause_code(), kActionLatch});
-        expected.push_back({kCauseHiccupLimit, kActionUnstated});
+        for (uint32_t count = 2; count <= limits_.hiccup_max; ++count) {
+          expected.push_back({cause_code(), kActionHiccup, 0, 0});
+        }
+        expected.push_back({cause_code(), kActionLatch, 0, 0});
+        expected.push_back({kCauseHiccupLimit, kActionLatch, 0, 0});
         std::vector<std::string> misses;
         if (!latched) misses.push_back("the rail did not latch at the hiccup limit");
         uint32_t highest = 0;
@@ -860,24 +1106,14 @@ int Protect::run() {
 
       const bool back = run_watching(bench_.now_ps() + kRestartBudgetPs, 99, true);
       const uint64_t restart = dac_up_edge(down);
-      std::vector<std::string> misses;
-      if (!back) misses.push_back("power good did not return");
-      if (restart == 0 || restart < down + wait_edges - tick || restart > down + wait_edges + tick + kClearToRestartEdges) {
-        misses.push_back(format("first soft-start step at edge %llu, %lld edges after the stages fell, HICCUP_CFG.WAIT_US "
-                                "is %llu edges",
-                                static_cast<unsigned long long>(restart),
-                                static_cast<long long>(restart) - static_cast<long long>(down),
-                                static_cast<unsigned long long>(wait_edges)));
-      }
-      check_stages_off("stages off in HICCUP_WAIT", down, restart ? restart : now_edge());
-      check_states("hiccup wait", response_edge, restart > tick ? restart - tick - 8 : response_edge,
-                   kStateHiccupWait);
-      report_.check("restart after the wait", misses.empty(),
-                    format("stages off at edge %llu, first soft-start step at edge %llu (%.3f us later), power good "
-                           "again at %.3f us",
-                           static_cast<unsigned long long>(down), static_cast<unsigned long long>(restart),
-                           ps_to_us((restart - std::min(restart, down)) * kClockPeriodPs), ps_to_us(bench_.now_ps())),
-                    misses);
+      const uint64_t entry_edge = first_rise.edge + 1;
+      report_.check("power good after the restart", back, format("power good again at %.3f us", ps_to_us(bench_.now_ps())));
+      check_restart_edge("restart after the wait", restart, expected_first_step(entry_edge, entry_edge), entry_edge,
+                         entry_edge);
+      const uint64_t leave = expected_leave(entry_edge, entry_edge);
+      check_stages_off("stages off in HICCUP_WAIT", down, std::min(leave, restart ? restart : now_edge()));
+      check_states("hiccup wait", entry_edge + 8, leave - 8, kStateHiccupWait);
+      if (restart > leave + kSoftstartReadEdges) check_states("SOFTSTART entry", leave + 8, restart, kStateSoftstart);
       if (restart != 0) check_softstart("restart soft-start", restart - 1);
       const uint64_t regulate_ps = bench_.now_ps();
       const StateRead back_read = read_state();
@@ -902,19 +1138,21 @@ int Protect::run() {
         if (second == nullptr) limit_misses.push_back("the samples show no second overvoltage");
         const StateRead last = read_state();
         if (last.hiccups != limits_.hiccup_max) limit_misses.push_back(format("HICCUP_COUNT %u at the latch", last.hiccups));
-        if (second != nullptr && (second->edge - 0) * kClockPeriodPs > regulate_ps + uint64_t{limits_.hiccup_wait_us} * kPsPerUs) {
+        if (second != nullptr && second->edge * kClockPeriodPs > regulate_ps + uint64_t{limits_.hiccup_wait_us} * kPsPerUs) {
           limit_misses.push_back("the second overvoltage came after WAIT_US in REGULATE, so the count was cleared");
         }
-        if (second != nullptr) check_response_timing(*second, stages_down_edge(second->edge));
+        uint64_t second_down = now_edge();
+        if (second != nullptr) second_down = check_response_timing("response timing at the limit", second->edge, true);
         report_.check("hiccup limit", limit_misses.empty(),
                       format("second overvoltage raised in cycle %llu, LATCHED at %.3f us, HICCUP_COUNT %u",
                              second ? static_cast<unsigned long long>(second->edge) : 0ULL, ps_to_us(bench_.now_ps()),
                              last.hiccups),
                       limit_misses);
-        expected.push_back({cause_code(), kActionLatch});
-        expected.push_back({kCauseHiccupLimit, kActionUnstated});
+        const uint64_t second_edge = second != nullptr ? second->edge : 0;
+        expected.push_back({cause_code(), kActionLatch, 0, second_edge});
+        expected.push_back({kCauseHiccupLimit, kActionLatch, 0, second_edge});
         run_watching(bench_.now_ps() + 10 * kPsPerUs);
-        window_from_ps = clear_and_restart(stages_down_edge(second ? second->edge : now_edge()));
+        window_from_ps = clear_and_restart(second_down);
         run_watching(bench_.now_ps() + 20 * kPsPerUs);
       } else {
         // The count clears after WAIT_US in REGULATE
@@ -963,17 +1201,21 @@ int Protect::run() {
                            worst * 1e3, ps_to_us(kRecoveryPs), low * 1e3, high * 1e3),
                     misses);
 
-      // Alert high exactly while the log holds the entry, from t+3
+      // Alert high exactly while the log holds the entry, from F+3
       uint64_t alert = 0;
       const auto& outputs = watch.outputs();
       for (uint64_t edge = arm_edge; edge < outputs.size() && alert == 0; ++edge) alert = outputs[edge].alert ? edge : 0;
       report_.check("fault alert", alert == first_rise.edge + 3,
-                    format("fault_alert_o high from edge %llu, cause raised in cycle %llu, expected t+3",
+                    format("fault_alert_o high from edge %llu, cause raised at edge %llu, expected F+3",
                            static_cast<unsigned long long>(alert), static_cast<unsigned long long>(first_rise.edge)));
 
       // One entry per rise while the rail ran
-      const int rises = watch.rises_between(arm_edge, now_edge());
-      expected.assign(static_cast<size_t>(rises), {cause_code(), kActionLogged});
+      expected.clear();
+      for (const auto& item : watch.edges()) {
+        if (item.rising && item.edge >= arm_edge && item.edge < now_edge()) {
+          expected.push_back({cause_code(), kActionLogged, entry_index(item), item.edge});
+        }
+      }
       window_from_ps = settle;
       break;
     }
@@ -981,8 +1223,6 @@ int Protect::run() {
 
   session_.print_log();
   check_entries(expected);
-  const std::vector<LogEntry> entries = rail_entries();
-  check_stamp("cause stamp", entries.empty() ? nullptr : &entries.front(), first_rise.edge);
   const std::vector<std::string> rules = session_.cause_log_misses();
   report_.check("cause log rules", rules.empty(), format("%zu entries", session_.log().size()), rules);
   session_.common_checks(window_from_ps);
@@ -993,18 +1233,18 @@ int Protect::run() {
 
 int run_protect(const SimOptions& options) {
   Report report(std::cout);
-  static const char* const causes[] = {"ov", "uv", "oc_phase", "ot"};
+  static const char* const causes[] = {"ov", "uv", "oc_phase", "ot", "oc_total"};
   static const char* const responses[] = {"latch", "shutdown", "hiccup", "log"};
   int cause = -1;
   int response = -1;
   if (options.arguments.size() == 2) {
-    for (int index = 0; index < 4; ++index) {
+    for (int index = 0; index < 5; ++index) {
       if (options.arguments[0] == causes[index]) cause = index;
-      if (options.arguments[1] == responses[index]) response = index;
+      if (index < 4 && options.arguments[1] == responses[index]) response = index;
     }
   }
   if (cause < 0 || response < 0) {
-    report.fail("arguments", "protect needs a cause (ov, uv, oc_phase, ot) and a response (latch, shutdown, hiccup, log)");
+    report.fail("arguments", "protect needs a cause (ov, uv, oc_phase, oc_total, ot) and a response (latch, shutdown, hiccup, log)");
     return report.finish();
   }
   Session session(options, report);

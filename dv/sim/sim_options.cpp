@@ -216,7 +216,8 @@ std::string usage_text() {
       "  --ins-min PS --ins-max PS --load-knee F\n"
       "limits:\n"
       "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n"
-      "  --settle T --boost-only --boost-cut (boost)\n";
+      "  --settle T --boost-only --boost-cut (boost)\n"
+      "  --persistent (protect)\n";
 }
 
 SimOptions parse_options(int argc, char** argv) {
@@ -353,6 +354,8 @@ SimOptions parse_options(int argc, char** argv) {
       options.boost_only = true;
     } else if (flag == "--boost-cut") {
       options.boost_cut = true;
+    } else if (flag == "--persistent") {
+      options.persistent = true;
     } else if (flag == "--share-limit") {
       options.share_limit_pct = parse_number(need_value(flag), flag);
     } else if (flag == "--help") {

@@ -144,6 +144,9 @@ struct SimOptions {
   bool settle_given = false;
   bool boost_only = false;
   bool boost_cut = false;
+
+  // Protection runs that keep the condition up through every restart
+  bool persistent = false;
 };
 
 // Parses argv; throws std::runtime_error with a readable message
