@@ -1,6 +1,7 @@
 // Boost through a load step
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <iostream>
 #include <map>
@@ -26,6 +27,12 @@ constexpr uint64_t kReadSlackEdges = 4;
 constexpr uint64_t kAddBudgetPs = 20 * kPsPerUs;
 constexpr uint64_t kPickToPulseEdges = 4;
 
+// Sweep limits: boost may add at most 2 mV to either peak, and where a cut is
+// asked for it must take a third off the undershoot
+constexpr double kSweepMarginV = 2e-3;
+constexpr double kCutFraction = 2.0 / 3.0;
+constexpr int kSourceRail = 2;
+
 uint64_t to_ps(double seconds) { return static_cast<uint64_t>(std::llround(seconds * 1e12)); }
 
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
@@ -43,9 +50,22 @@ struct ErrorSample {
   bool boost = false;
 };
 
+// Sense correction and the limits that hold a phase's start
+struct SenseLimits {
+  std::array<int64_t, kNumPhases> offset{};
+  std::array<int64_t, kNumPhases> gain{};
+  bool valley_enable = false;
+  int64_t valley_limit = 0;
+  int64_t overcurrent_limit = 0;
+};
+
+constexpr uint64_t kIsnsMinSpacing = 27;
+constexpr int kCorrectionShift = 11;
+
 struct StatusRead {
   uint64_t edge = 0;
   bool boost = false;
+  bool armed = false;
 };
 
 // Boost as the specification gives it, from the error samples at the ports:
@@ -57,12 +77,15 @@ class BoostWatch : public PortObserver {
  public:
   BoostWatch(int on, int off, int settle, bool enable) : on_(on), off_(off), settle_(settle), enable_(enable) {}
 
+  void set_sense(const SenseLimits& sense) { sense_ = sense; }
+
   void on_edge(const PortSample& sample) override {
     if (!sample.rst_n || sample.cycle == 0) {
       boost_ = false;
       due_ = false;
       armed_ = true;
       run_ = 0;
+      armed_changes_.clear();
       return;
     }
     bool next = boost_;
@@ -86,8 +109,25 @@ class BoostWatch : public PortObserver {
     }
     const uint64_t edge = sample.cycle;
     if (stages_.empty() || stages_.back().second != sample.ps_en) stages_.push_back({edge - 1, sample.ps_en});
+
+    // A phase over its valley or overcurrent limit is held from edge v+4+p
+    // of the set accepted in cycle v
+    if (sample.isns_valid && (last_set_ == 0 || sample.cycle >= last_set_ + kIsnsMinSpacing)) {
+      last_set_ = sample.cycle;
+      for (int phase = 0; phase < kNumPhases; ++phase) {
+        const int64_t corrected =
+            ((static_cast<int64_t>(sample.isns_sample[phase]) - sense_.offset[phase]) * sense_.gain[phase]) >>
+            kCorrectionShift;
+        const bool held = (sense_.valley_enable && corrected > sense_.valley_limit) || corrected > sense_.overcurrent_limit;
+        auto& changes = held_[phase];
+        if (changes.empty() ? held : changes.back().second != held) {
+          changes.push_back({sample.cycle - 1 + 4 + static_cast<uint64_t>(phase), held});
+        }
+      }
+    }
     if (due_) samples_.push_back({edge, error_, next});
     if (next != boost_) changes_.push_back({edge, next, error_, sample.ps_en});
+    if (armed_ != was_armed) armed_changes_.push_back({edge, armed_});
     boost_ = next;
     due_ = sample.adc_valid;
     error_ = sample.adc_sample;
@@ -102,6 +142,42 @@ class BoostWatch : public PortObserver {
       level = change.high;
     }
     return level;
+  }
+
+  // Arming after an edge
+  bool armed_at(uint64_t edge) const {
+    bool armed = true;
+    for (const auto& change : armed_changes_) {
+      if (change.first > edge) break;
+      armed = change.second;
+    }
+    return armed;
+  }
+
+  // Held over a current limit in a cycle
+  bool held_at(int phase, uint64_t cycle) const {
+    bool held = false;
+    for (const auto& change : held_[phase]) {
+      if (change.first > cycle) break;
+      held = change.second;
+    }
+    return held;
+  }
+
+  // First cycle at or after a cycle in which a phase is enabled and not held, or 0
+  uint64_t pickable_from(int phase, uint64_t cycle, uint64_t last) const {
+    uint64_t candidate = enabled_from(phase, cycle);
+    while (candidate != 0 && candidate <= last && held_at(phase, candidate)) {
+      uint64_t release = 0;
+      for (const auto& change : held_[phase]) {
+        if (change.first > candidate && !change.second) {
+          release = change.first;
+          break;
+        }
+      }
+      candidate = release == 0 ? 0 : enabled_from(phase, release);
+    }
+    return candidate;
   }
 
   // Stage enables after an edge
@@ -140,6 +216,10 @@ class BoostWatch : public PortObserver {
   int run_ = 0;
   int blocked_ = 0;
   std::vector<uint64_t> rearms_;
+  std::vector<std::pair<uint64_t, bool>> armed_changes_;
+  SenseLimits sense_;
+  uint64_t last_set_ = 0;
+  std::array<std::vector<std::pair<uint64_t, bool>>, kNumPhases> held_;
   bool due_ = false;
   int error_ = 0;
   std::vector<BoostChange> changes_;
@@ -182,7 +262,8 @@ StepRun run_step_with_reads(Session& session, uint64_t at, uint64_t end) {
     if (bench.now_ps() < at) run.stages_before = bench.outputs().ps_en;
     uint32_t status = 0;
     if (!session.read("STATUS", status)) break;
-    run.reads.push_back({bench.edge(), session.field_of("STATUS", "BOOST", status) != 0});
+    run.reads.push_back({bench.edge(), session.field_of("STATUS", "BOOST", status) != 0,
+                         session.field_of("STATUS", "BOOST_ARMED", status) != 0});
   }
   session.run_until(end, kPollPs);
   return run;
@@ -222,6 +303,76 @@ void status_check(Session& session, const BoostWatch& watch, const std::vector<S
                          format("%zu reads around the step, %d with BOOST set", reads.size(), ones), misses);
 }
 
+// STATUS.BOOST_ARMED against the bench's arming, a read matching any edge of
+// its transfer
+void armed_check(Session& session, const BoostWatch& watch, const std::vector<StatusRead>& reads,
+                 const std::string& name) {
+  std::vector<std::string> misses;
+  int armed = 0;
+  for (const auto& read : reads) {
+    bool agree = false;
+    for (uint64_t edge = read.edge - kReadSlackEdges; edge <= read.edge; ++edge) {
+      agree = agree || watch.armed_at(edge) == read.armed;
+    }
+    armed += read.armed ? 1 : 0;
+    if (!agree && misses.size() < 8) {
+      misses.push_back(format("STATUS read at edge %llu shows BOOST_ARMED %d, the samples give %d",
+                              static_cast<unsigned long long>(read.edge), read.armed, watch.armed_at(read.edge)));
+    }
+  }
+  if (reads.empty()) misses.push_back("no STATUS read was made");
+
+  // Changes that the reads show, against the edges at which the samples arm again
+  std::string shown;
+  for (size_t index = 1; index < reads.size(); ++index) {
+    if (reads[index].armed != reads[index - 1].armed) {
+      shown += format(" %s@%llu", reads[index].armed ? "armed" : "disarmed",
+                      static_cast<unsigned long long>(reads[index].edge));
+    }
+  }
+  std::string rearms;
+  for (const uint64_t edge : watch.rearms()) rearms += format(" %llu", static_cast<unsigned long long>(edge));
+  session.report().check(name, misses.empty(),
+                         format("%zu reads, %d armed and %zu disarmed; reads show%s; the samples arm again at%s",
+                                reads.size(), armed, reads.size() - armed, shown.empty() ? " no change" : shown.c_str(),
+                                rearms.empty() ? " no edge" : rearms.c_str()),
+                         misses);
+}
+
+// STATUS.BOOST read by read, with no demand that boost was seen
+void boost_level_check(Session& session, const BoostWatch& watch, const std::vector<StatusRead>& reads,
+                       const std::string& name) {
+  std::vector<std::string> misses;
+  int ones = 0;
+  for (const auto& read : reads) {
+    bool agree = false;
+    for (uint64_t edge = read.edge - kReadSlackEdges; edge <= read.edge; ++edge) {
+      agree = agree || watch.level_at(edge) == read.boost;
+    }
+    ones += read.boost ? 1 : 0;
+    if (!agree && misses.size() < 8) {
+      misses.push_back(format("STATUS read at edge %llu shows BOOST %d, the samples give %d",
+                              static_cast<unsigned long long>(read.edge), read.boost, watch.level_at(read.edge)));
+    }
+  }
+  if (reads.empty()) misses.push_back("no STATUS read was made");
+  session.report().check(name, misses.empty(), format("%zu reads, %d with BOOST set", reads.size(), ones), misses);
+}
+
+// No protection cause in the cause log and power good held from its rise
+void protection_check(Session& session, const std::string& name) {
+  std::vector<std::string> misses;
+  for (const auto& entry : session.log()) {
+    if (entry.source != kSourceRail) continue;
+    misses.push_back(format("rail entry at %.3f us: index %d cause %d action %d", ps_to_us(entry.seen_ps), entry.index,
+                            entry.cause, entry.action));
+  }
+  if (session.bench().rail().pgood_rise_ps() == 0) misses.push_back("power good never rose");
+  if (session.bench().rail().pgood_fall_count() > 0) misses.push_back("power good fell");
+  session.report().check(name, misses.empty(),
+                         format("%zu entries logged, none from the rail", session.log().size()), misses);
+}
+
 // Entry above ON and exit below OFF, with boost held over samples between them
 void hysteresis_check(Session& session, const BoostWatch& watch, const std::vector<StatusRead>& reads, int on, int off,
                       uint64_t at, uint64_t& entry, uint64_t& exit) {
@@ -251,7 +402,10 @@ void hysteresis_check(Session& session, const BoostWatch& watch, const std::vect
   }
   session.report().out() << format("\nboost armed again %zu times, %d samples above ON while disarmed\n",
                                     watch.rearms().size(), watch.blocked());
-  if (entry == 0) misses.push_back(format("no sample after the step was above ON %d", on));
+  if (entry == 0) {
+    misses.push_back(format("boost never set after the step (%d samples above ON %d found it disarmed)", watch.blocked(),
+                            on));
+  }
   if (entry != 0 && exit == 0) misses.push_back("boost never cleared after the step");
 
   // Held samples between OFF and ON, each confirmed by a read before the next sample
@@ -270,7 +424,8 @@ void hysteresis_check(Session& session, const BoostWatch& watch, const std::vect
       }
     }
   }
-  if (held == 0) misses.push_back(format("no sample between OFF %d and ON %d while boost was set", off, on));
+  // With OFF above ON every sample sets or clears boost, so there is no band to hold in
+  if (off <= on && held == 0) misses.push_back(format("no sample between OFF %d and ON %d while boost was set", off, on));
   if (held > 0 && confirmed == 0) misses.push_back("no STATUS read confirmed boost held between OFF and ON");
   session.report().check("boost hysteresis", misses.empty(),
                          format("set at edge %llu, cleared at edge %llu (%.3f us), %d samples between OFF %d and ON %d "
@@ -323,7 +478,7 @@ void starts_check(Session& session, const BoostWatch& watch, uint64_t entry, uin
       }
       if (before != nullptr && !before->done_known) continue;
       const uint64_t ready = before != nullptr ? std::max(before->done_edge + spacing - 2, on) : on;
-      const uint64_t free = watch.enabled_from(phase, ready);
+      const uint64_t free = watch.pickable_from(phase, ready, off);
       if (free == 0 || free > off || free + 2 > last_edge) continue;
       const uint64_t due = free + 2;
       ++slots;
@@ -374,7 +529,7 @@ void once_check(Session& session, const BoostWatch& watch, uint32_t min_off, uin
 
   // Free in pick cycle n, as the bench sees it; unknown counts as not free
   auto free_in = [&](int phase, uint64_t cycle) {
-    if (!bit(watch.stages_at(cycle), phase)) return false;
+    if (!bit(watch.stages_at(cycle), phase) || watch.held_at(phase, cycle)) return false;
     const PulseRecord* last = nullptr;
     for (const auto& pulse : pulses) {
       if (pulse.phase == phase && pulse.start_edge <= cycle + 1) last = &pulse;
@@ -501,6 +656,129 @@ void settle_check(Session& session, uint64_t at, uint64_t end, uint64_t settle) 
                          misses);
 }
 
+struct BoostConfig {
+  int on = 0;
+  int off = 0;
+  int settle = 0;
+  bool enable = false;
+};
+
+SenseLimits read_sense_limits(Session& session) {
+  SenseLimits sense;
+  uint32_t word = 0;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    session.read("ISNS_CAL[" + std::to_string(phase) + "]", word);
+    sense.offset[phase] = session.field_of("ISNS_CAL[0]", "OFFSET", word);
+    sense.gain[phase] = session.field_of("ISNS_CAL[0]", "GAIN", word);
+  }
+  session.read("ILIM_CFG", word);
+  sense.valley_enable = session.field_of("ILIM_CFG", "EN", word) != 0;
+  sense.valley_limit = session.field_of("ILIM_CFG", "LIMIT", word);
+  session.read("OC_PHASE_CFG", word);
+  sense.overcurrent_limit = session.field_of("OC_PHASE_CFG", "LIMIT", word);
+  return sense;
+}
+
+BoostConfig read_boost_config(Session& session) {
+  uint32_t word = 0;
+  session.read("BOOST_CFG", word);
+  return {static_cast<int>(session.field_of("BOOST_CFG", "ON", word)),
+          static_cast<int>(session.field_of("BOOST_CFG", "OFF", word)),
+          static_cast<int>(session.field_of("BOOST_CFG", "SETTLE", word)),
+          session.field_of("BOOST_CFG", "EN", word) != 0};
+}
+
+// Peaks of one run of the sweep
+struct SweepRun {
+  double on_mv = 0.0;
+  double undershoot = 0.0;
+  double overshoot = 0.0;
+  size_t entries = 0;
+  bool ran = false;
+};
+
+SweepRun sweep_run(const SimOptions& options, Report& report, double on_mv, uint64_t at, uint64_t end) {
+  SweepRun result;
+  result.on_mv = on_mv;
+  SimOptions run_options = options;
+  if (on_mv > 0.0) {
+    const uint32_t on = static_cast<uint32_t>(std::lround(on_mv * 1e-3 / kAdcLsbV));
+    run_options.settings.push_back({"BOOST_CFG", "ON", on});
+    run_options.settings.push_back({"BOOST_CFG", "OFF", on / 2});
+    run_options.settings.push_back({"BOOST_CFG", "EN", 1});
+  } else {
+    run_options.settings.push_back({"BOOST_CFG", "EN", 0});
+  }
+  const std::string title = on_mv > 0.0 ? format("ON %.0f mV", on_mv) : std::string("EN 0");
+  Session session(run_options, report);
+  if (!start_run(session, title)) return result;
+  const BoostConfig config = read_boost_config(session);
+  report.out() << format("BOOST_CFG: ON %d, OFF %d, SETTLE %d, EN %d\n", config.on, config.off, config.settle,
+                         config.enable);
+  BoostWatch watch(config.on, config.off, config.settle, config.enable);
+  session.bench().add_observer(&watch);
+  const StepRun run = run_step_with_reads(session, at, end);
+  double vref = 0.0;
+  result.undershoot = undershoot_of(session, at, end, vref);
+  result.overshoot = session.bench().rail().max_vout(at, end) - vref;
+  for (const auto& change : watch.changes()) result.entries += change.high ? 1 : 0;
+  result.ran = true;
+  boost_level_check(session, watch, run.reads, "STATUS.BOOST, " + title);
+  armed_check(session, watch, run.reads, "STATUS.BOOST_ARMED, " + title);
+  protection_check(session, "protection causes, " + title);
+  session.common_checks(session.bench().rail().pgood_rise_ps());
+  report.out() << format("%s: undershoot %.2f mV, overshoot %.2f mV, boost set %zu times\n", title.c_str(),
+                         result.undershoot * 1e3, result.overshoot * 1e3, result.entries);
+  return result;
+}
+
+// The step once with EN at 0 and once for each ON of the sweep, OFF at half of ON
+int run_sweep(const SimOptions& options, Report& report, uint64_t at, uint64_t end) {
+  const SweepRun plain = sweep_run(options, report, 0.0, at, end);
+  if (!plain.ran) return report.finish();
+  std::vector<SweepRun> runs;
+  for (const double on_mv : options.sweep_on_mv) {
+    runs.push_back(sweep_run(options, report, on_mv, at, end));
+    if (!runs.back().ran) return report.finish();
+  }
+
+  // One line per run, then the limits
+  std::ostream& out = report.out();
+  out << "\n  ON mV  OFF mV  undershoot mV  overshoot mV  under - EN 0  over - EN 0  under / EN 0  boost entries\n";
+  out << format("  %5s  %6s  %13.2f  %12.2f  %12s  %11s  %12s  %13s\n", "EN 0", "-", plain.undershoot * 1e3,
+                plain.overshoot * 1e3, "-", "-", "-", "-");
+  for (const auto& run : runs) {
+    out << format("  %5.0f  %6.1f  %13.2f  %12.2f  %+12.2f  %+11.2f  %12.3f  %13zu\n", run.on_mv, run.on_mv / 2.0,
+                  run.undershoot * 1e3, run.overshoot * 1e3, (run.undershoot - plain.undershoot) * 1e3,
+                  (run.overshoot - plain.overshoot) * 1e3,
+                  plain.undershoot > 0.0 ? run.undershoot / plain.undershoot : 0.0, run.entries);
+  }
+  out << "\n";
+  for (const auto& run : runs) {
+    std::vector<std::string> misses;
+    if (run.undershoot > plain.undershoot + kSweepMarginV) {
+      misses.push_back(format("undershoot %.2f mV, more than 2 mV over %.2f mV with EN 0", run.undershoot * 1e3,
+                              plain.undershoot * 1e3));
+    }
+    if (run.overshoot > plain.overshoot + kSweepMarginV) {
+      misses.push_back(format("overshoot %.2f mV, more than 2 mV over %.2f mV with EN 0", run.overshoot * 1e3,
+                              plain.overshoot * 1e3));
+    }
+    const bool cut = std::find(options.sweep_cut_mv.begin(), options.sweep_cut_mv.end(), run.on_mv) !=
+                     options.sweep_cut_mv.end();
+    if (cut && run.undershoot > kCutFraction * plain.undershoot) {
+      misses.push_back(format("undershoot %.2f mV, not cut to two thirds of %.2f mV with EN 0", run.undershoot * 1e3,
+                              plain.undershoot * 1e3));
+    }
+    report.check(format("sweep ON %.0f mV", run.on_mv), misses.empty(),
+                 format("undershoot %.2f mV, overshoot %.2f mV against %.2f and %.2f mV with EN 0%s",
+                        run.undershoot * 1e3, run.overshoot * 1e3, plain.undershoot * 1e3, plain.overshoot * 1e3,
+                        cut ? ", cut to two thirds required" : ""),
+                 misses);
+  }
+  return report.finish();
+}
+
 }  // namespace
 
 int run_boost(const SimOptions& options) {
@@ -515,6 +793,7 @@ int run_boost(const SimOptions& options) {
     report.fail("load step", "the run must last at least 40 us past the step");
     return report.finish();
   }
+  if (!options.sweep_on_mv.empty()) return run_sweep(options, report, at, end);
 
   // Same step with boost disabled
   SimOptions plain = options;
@@ -523,6 +802,9 @@ int run_boost(const SimOptions& options) {
   if (!options.boost_only) {
     Session session(plain, report);
     if (!start_run(session, "boost disabled")) return report.finish();
+    const BoostConfig config = read_boost_config(session);
+    BoostWatch watch(config.on, config.off, config.settle, config.enable);
+    session.bench().add_observer(&watch);
     const StepRun run = run_step_with_reads(session, at, end);
     double vref = 0.0;
     plain_undershoot = undershoot_of(session, at, end, vref);
@@ -535,23 +817,24 @@ int run_boost(const SimOptions& options) {
                  format("undershoot %.2f mV (reference %.4f V), %zu STATUS reads with BOOST clear", plain_undershoot * 1e3,
                         vref, run.reads.size() - ones),
                  misses);
+    armed_check(session, watch, run.reads, "STATUS.BOOST_ARMED without boost");
   }
 
   // Step with boost as configured
   Session session(options, report);
   if (!start_run(session, "boost enabled")) return report.finish();
-  uint32_t config = 0;
-  session.read("BOOST_CFG", config);
-  const int on = static_cast<int>(session.field_of("BOOST_CFG", "ON", config));
-  const int off = static_cast<int>(session.field_of("BOOST_CFG", "OFF", config));
-  const int settle = static_cast<int>(session.field_of("BOOST_CFG", "SETTLE", config));
-  const bool enable = session.field_of("BOOST_CFG", "EN", config) != 0;
+  const BoostConfig config = read_boost_config(session);
+  const int on = config.on;
+  const int off = config.off;
+  const int settle = config.settle;
+  const bool enable = config.enable;
   uint32_t dwell = 0;
   session.read("SHED_DWELL", dwell);
   const bool shedding = session.field_of("SHED_DWELL", "EN", dwell) != 0;
   report.out() << format("BOOST_CFG: ON %d (%.1f mV), OFF %d (%.1f mV), SETTLE %d (%d samples), EN %d\n", on,
                          on * kAdcLsbV * 1e3, off, off * kAdcLsbV * 1e3, settle, (settle + 4) * 16, enable);
   BoostWatch watch(on, off, settle, enable);
+  watch.set_sense(read_sense_limits(session));
   session.bench().add_observer(&watch);
   const StepRun run = run_step_with_reads(session, at, end);
   double vref = 0.0;
@@ -601,6 +884,15 @@ int run_boost(const SimOptions& options) {
                          : std::vector<std::string>{format("%.2f mV with boost is %s %.2f mV without", undershoot * 1e3,
                                                            options.boost_cut ? "not below" : "worse than",
                                                            plain_undershoot * 1e3)});
+  }
+  armed_check(session, watch, run.reads, "STATUS.BOOST_ARMED");
+  protection_check(session, "protection causes");
+  if (options.need_shed >= 0) {
+    const uint32_t shed = session.phase_mask() & ~run.stages_before;
+    const int count = __builtin_popcount(shed);
+    report.check("phases shed before the step", count == options.need_shed,
+                 format("stage enables %02x before the step, %d phases shed, %d required", run.stages_before, count,
+                        options.need_shed));
   }
   if (options.settle_given) settle_check(session, at, end, to_ps(options.settle_s));
   session.common_checks(session.bench().rail().pgood_rise_ps());

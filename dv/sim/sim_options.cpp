@@ -216,7 +216,7 @@ std::string usage_text() {
       "  --ins-min PS --ins-max PS --load-knee F\n"
       "limits:\n"
       "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n"
-      "  --settle T --boost-only --boost-cut (boost)\n"
+      "  --settle T --boost-only --boost-cut --sweep MV[,MV..] --cut-at MV[,MV..] --need-shed N (boost)\n"
       "  --persistent (protect)\n";
 }
 
@@ -354,6 +354,13 @@ SimOptions parse_options(int argc, char** argv) {
       options.boost_only = true;
     } else if (flag == "--boost-cut") {
       options.boost_cut = true;
+    } else if (flag == "--sweep" || flag == "--cut-at") {
+      std::vector<double>& list = flag == "--sweep" ? options.sweep_on_mv : options.sweep_cut_mv;
+      std::stringstream items(need_value(flag));
+      std::string item;
+      while (std::getline(items, item, ',')) list.push_back(parse_number(item, flag));
+    } else if (flag == "--need-shed") {
+      options.need_shed = static_cast<int>(parse_unsigned(need_value(flag), flag));
     } else if (flag == "--persistent") {
       options.persistent = true;
     } else if (flag == "--share-limit") {

@@ -145,6 +145,12 @@ struct SimOptions {
   bool boost_only = false;
   bool boost_cut = false;
 
+  // Boost sweeps: ON thresholds in mV with OFF at half, and those at which
+  // boost must cut the undershoot; the number of phases shed at the step
+  std::vector<double> sweep_on_mv;
+  std::vector<double> sweep_cut_mv;
+  int need_shed = -1;
+
   // Protection runs that keep the condition up through every restart
   bool persistent = false;
 };
