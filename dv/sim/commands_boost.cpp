@@ -80,33 +80,9 @@ class BoostWatch : public PortObserver {
   void set_sense(const SenseLimits& sense) { sense_ = sense; }
 
   void on_edge(const PortSample& sample) override {
-    if (!sample.rst_n || sample.cycle == 0) {
-      boost_ = false;
-      due_ = false;
-      armed_ = true;
-      run_ = 0;
-      armed_changes_.clear();
-      return;
-    }
-    bool next = boost_;
-    const bool was_armed = armed_;
-    if (due_) {
-      if (error_ < off_) next = false;
-      if (error_ > on_ && armed_) next = true;
-    }
-    if (!enable_ || !sample.pgood) next = false;
-    if (due_) {
-      const int band = std::min(on_, off_);
-      const bool in_band = error_ >= -band && error_ <= band;
-      run_ = (boost_ || !in_band) ? 0 : std::min(run_ + 1, 4096);
-      if (error_ < -on_) {
-        armed_ = false;
-      } else if (!boost_ && in_band && run_ >= (settle_ + 4) * 16) {
-        if (!armed_) rearms_.push_back(edge_of(sample));
-        armed_ = true;
-      }
-      if (!was_armed && !boost_ && error_ > on_) ++blocked_;
-    }
+    steps_.push_back({sample.cycle, sample.rst_n && sample.cycle != 0, sample.pgood, sample.adc_valid,
+                      sample.adc_sample, static_cast<uint32_t>(sample.ps_en)});
+    if (!sample.rst_n || sample.cycle == 0) return;
     const uint64_t edge = sample.cycle;
     if (stages_.empty() || stages_.back().second != sample.ps_en) stages_.push_back({edge - 1, sample.ps_en});
 
@@ -125,14 +101,69 @@ class BoostWatch : public PortObserver {
         }
       }
     }
-    if (due_) samples_.push_back({edge, error_, next});
-    if (next != boost_) changes_.push_back({edge, next, error_, sample.ps_en});
-    if (armed_ != was_armed) armed_changes_.push_back({edge, armed_});
-    boost_ = next;
-    due_ = sample.adc_valid;
-    error_ = sample.adc_sample;
   }
   void on_pwm(const PwmEdge&) override {}
+
+  // Boost and its arming over the recorded edges. A cycle t is saturated when
+  // triggers were registered at edges t and t-3; triggers are not at the
+  // ports, so they come from the reference model, and without it no cycle is
+  // taken as saturated.
+  void replay(const std::function<bool(uint64_t)>& trigger) {
+    bool boost = false;
+    bool armed = true;
+    bool due = false;
+    int error = 0;
+    int run = 0;
+    changes_.clear();
+    samples_.clear();
+    armed_changes_.clear();
+    rearms_.clear();
+    blocked_ = 0;
+    saturation_disarms_ = 0;
+    for (const auto& step : steps_) {
+      if (!step.running) {
+        boost = false;
+        due = false;
+        armed = true;
+        run = 0;
+        armed_changes_.clear();
+        continue;
+      }
+      const uint64_t edge = step.cycle;
+      const bool saturated = trigger && edge >= 4 && trigger(edge - 1) && trigger(edge - 4);
+      bool next = boost;
+      const bool was_armed = armed;
+      if (due) {
+        if (error < off_) next = false;
+        if (error > on_ && armed && !saturated) next = true;
+      }
+      if (!enable_ || !step.pgood) next = false;
+
+      // A saturated cycle disarms at the next edge, ahead of the sample rules
+      if (saturated) {
+        if (armed) ++saturation_disarms_;
+        armed = false;
+        run = 0;
+      } else if (due) {
+        const int band = std::min(on_, off_);
+        const bool in_band = error >= -band && error <= band;
+        run = (boost || !in_band) ? 0 : std::min(run + 1, 4096);
+        if (error < -on_) {
+          armed = false;
+        } else if (!boost && in_band && run >= (settle_ + 4) * 16) {
+          if (!armed) rearms_.push_back(edge);
+          armed = true;
+        }
+      }
+      if (due && !was_armed && !boost && error > on_) ++blocked_;
+      if (due) samples_.push_back({edge, error, next});
+      if (next != boost) changes_.push_back({edge, next, error, step.stages});
+      if (armed != was_armed) armed_changes_.push_back({edge, armed});
+      boost = next;
+      due = step.adc_valid;
+      error = step.adc_sample;
+    }
+  }
 
   // Level after an edge
   bool level_at(uint64_t edge) const {
@@ -203,25 +234,30 @@ class BoostWatch : public PortObserver {
   const std::vector<ErrorSample>& samples() const { return samples_; }
   const std::vector<uint64_t>& rearms() const { return rearms_; }
   int blocked() const { return blocked_; }
+  int saturation_disarms() const { return saturation_disarms_; }
 
  private:
-  static uint64_t edge_of(const PortSample& sample) { return sample.cycle; }
+  struct Step {
+    uint64_t cycle = 0;
+    bool running = false;
+    bool pgood = false;
+    bool adc_valid = false;
+    int adc_sample = 0;
+    uint32_t stages = 0;
+  };
 
   int on_;
   int off_;
   int settle_;
   bool enable_;
-  bool boost_ = false;
-  bool armed_ = true;
-  int run_ = 0;
+  std::vector<Step> steps_;
   int blocked_ = 0;
+  int saturation_disarms_ = 0;
   std::vector<uint64_t> rearms_;
   std::vector<std::pair<uint64_t, bool>> armed_changes_;
   SenseLimits sense_;
   uint64_t last_set_ = 0;
   std::array<std::vector<std::pair<uint64_t, bool>>, kNumPhases> held_;
-  bool due_ = false;
-  int error_ = 0;
   std::vector<BoostChange> changes_;
   std::vector<ErrorSample> samples_;
   std::vector<std::pair<uint64_t, uint32_t>> stages_;
@@ -656,6 +692,17 @@ void settle_check(Session& session, uint64_t at, uint64_t end, uint64_t settle) 
                          misses);
 }
 
+// Boost and arming from the recorded samples, with the reference model's
+// triggers for the disarm on a saturated loop
+void follow_boost(Session& session, BoostWatch& watch, const std::string& suffix) {
+  const auto& trigger = session.model().trigger;
+  watch.replay(trigger);
+  session.report().check("saturation rule" + suffix, static_cast<bool>(trigger),
+                         trigger ? format("%d disarms on a saturated loop", watch.saturation_disarms())
+                                 : std::string("the reference model gives no triggers, so the bench cannot follow "
+                                               "the disarm on a saturated loop"));
+}
+
 struct BoostConfig {
   int on = 0;
   int off = 0;
@@ -718,6 +765,7 @@ SweepRun sweep_run(const SimOptions& options, Report& report, double on_mv, uint
   BoostWatch watch(config.on, config.off, config.settle, config.enable);
   session.bench().add_observer(&watch);
   const StepRun run = run_step_with_reads(session, at, end);
+  follow_boost(session, watch, ", " + title);
   double vref = 0.0;
   result.undershoot = undershoot_of(session, at, end, vref);
   result.overshoot = session.bench().rail().max_vout(at, end) - vref;
@@ -806,6 +854,7 @@ int run_boost(const SimOptions& options) {
     BoostWatch watch(config.on, config.off, config.settle, config.enable);
     session.bench().add_observer(&watch);
     const StepRun run = run_step_with_reads(session, at, end);
+    follow_boost(session, watch, " without boost");
     double vref = 0.0;
     plain_undershoot = undershoot_of(session, at, end, vref);
     int ones = 0;
@@ -837,6 +886,7 @@ int run_boost(const SimOptions& options) {
   watch.set_sense(read_sense_limits(session));
   session.bench().add_observer(&watch);
   const StepRun run = run_step_with_reads(session, at, end);
+  follow_boost(session, watch, "");
   double vref = 0.0;
   const double undershoot = undershoot_of(session, at, end, vref);
 

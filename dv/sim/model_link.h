@@ -25,6 +25,9 @@ struct ModelLink {
 
   // Whether the model saw a request in a cycle under boost
   std::function<bool(uint64_t)> boost_request;
+
+  // Whether the model registered a trigger at an edge
+  std::function<bool(uint64_t)> trigger;
   std::string reason;
 };
 
