@@ -121,6 +121,9 @@ $(SIM_BIN): $(CORE_SOURCES) $(HEADERS) $(MODEL_SOURCES) $(MODEL_HEADERS) $(SIM_D
 	$(if $(filter 1,$(CHECKERS)),$(if $(filter 0,$(USE_CHECKERS)),@echo "sim.mk: checkers left out because files are missing: $(CHECKERS_MISSING)"))
 	@mkdir -p $(HARNESS_DIR)
 	flock $(HARNESS_DIR)/.lock $(MAKE) --no-print-directory -j $(JOBS) -f $(SIM_DIR)/sim.mk harness
+# The model's own makefile does not list the harness objects as
+# prerequisites, so the binary is removed to have it linked again
+	@rm -f $(SIM_BIN)
 ifeq ($(RELOCATABLE),1)
 	@$(MAKE) --no-print-directory -f $(SIM_DIR)/sim.mk relocatable-model
 else
