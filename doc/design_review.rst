@@ -21,7 +21,7 @@ tracking rules and no fault in R22. A review of release 1.0 found R31 to R35
 in the calibration and recovery rules, whose fix of R33 settles R30, and R36
 to R40 in boost and in the cause-log test. A review of the fixes of that
 release found R41 to R43 in boost and in the protection responses, and gave
-R40 its fix. The table below gives each
+R40 its fix. R44 was found by a new assertion of the boost arming. The table below gives each
 failing case, its severity, the fix and the test or run that covers it. A
 case whose test is not written yet says so.
 
@@ -502,8 +502,9 @@ case whose test is not written yet says so.
        state.
      - ``top_boost_sweep_step_300k``, ``_600k``, ``_1m5``,
        ``top_boost_sweep_ramp_1us`` and ``_5us`` (ON 10 mV to 50 mV against
-       BOOST_CFG.EN at 0), the settle tests, and the loop checker's boost
-       assertions
+       BOOST_CFG.EN at 0), ``top_boost_rise_disarm``, the settle tests, the
+       loop checker's ``boost_saturated_a``, ``boost_saturated_disarm_a`` and
+       ``boost_rise_disarm_a`` assertions and their cover points
    * - R42
      - With OC_PHASE_CFG.RESPONSE, OC_TOTAL_CFG.RESPONSE or UV_CFG.RESPONSE
        at shutdown, a persistent fault restarts the rail without bound.
@@ -531,6 +532,14 @@ case whose test is not written yet says so.
        rises, with F for each condition), index 0 for every rail entry but
        per-phase overcurrent, and action latch for the hiccup-limit entry.
      - The ``top_prot_*`` tests, which check each exactly
+   * - R44
+     - Boost was armed again after (SETTLE + 4) x 16 + 16 samples in the
+       band, 80 at SETTLE 0, instead of the specified 64.
+     - low
+     - The run is compared against (SETTLE + 4) x 16 - 1, so the sample
+       that completes the specified run arms boost.
+     - The loop checker's ``boost_armed_a`` assertion and the bench's
+       STATUS.BOOST_ARMED check on every STATUS read of the boost tests
 
 Droop and power controller
 --------------------------
