@@ -263,8 +263,8 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - ID
      - RO
      - MINOR (7:0), MAJOR (15:8), DESIGN (31:16)
-     - 0x4D520100
-     - release 1.0
+     - 0x4D520101
+     - release 1.1
    * - 0x004
      - CTRL
      - RW
@@ -579,7 +579,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - clears every peak
 
 ID.DESIGN reads 0x4D52 (the letters MR), and MAJOR and MINOR give the
-release of the design, 1.0 for this one. Response codes are 0 latch, 1
+release of the design, 1.1 for this one. Response codes are 0 latch, 1
 shutdown, 2 hiccup and 3 log only. Rail states are 0 OFF, 1 CALIBRATE, 2
 SOFTSTART, 3 REGULATE, 4 FAULT_OFF, 5 HICCUP_WAIT and 6 LATCHED. The C header
 ``sw/mrt_regs.h`` holds the same map.

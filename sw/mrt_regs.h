@@ -6,7 +6,7 @@
 
 /* ID, read-only */
 #define MRT_ID_OFFSET                            0x000u
-#define MRT_ID_RESET                             0x4D520100u
+#define MRT_ID_RESET                             0x4D520101u
 #define MRT_ID_RW_MASK                           0x00000000u
 #define MRT_ID_MINOR_SHIFT                       0u
 #define MRT_ID_MINOR_WIDTH                       8u

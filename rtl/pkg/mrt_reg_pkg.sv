@@ -76,7 +76,7 @@ package mrt_reg_pkg;
   localparam logic [RegAddrW-1:0] AddrTelTemp = 12'h1E8;
   localparam logic [RegAddrW-1:0] AddrTelPeakClr = 12'h1EC;
 
-  // Design code MR, release 1.0
-  localparam logic [31:0] IdValue = 32'h4D52_0100;
+  // Design code MR, release 1.1
+  localparam logic [31:0] IdValue = 32'h4D52_0101;
 
 endpackage
