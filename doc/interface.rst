@@ -463,7 +463,7 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - ILIM_CFG
      - RW
      - LIMIT (11:0), EN (31)
-     - 250, 1
+     - 250, 0
      - limits, 0.1 A
    * - 0x100
      - CAL_CTRL
@@ -589,6 +589,8 @@ state as registered at edge E0+1 of each sample (see Voltage loop, Boost).
 BOOST_ARMED is 1 after reset, because boost is armed from reset, and it
 changes in every rail state. ILIM_CFG sets the valley current limit (see
 Current sense). LIMIT is unsigned in 0.1 A, and EN at 0 turns the limit off.
+The limit is off after reset, because the right LIMIT depends on the
+inductor, the switching frequency and the number of phases in use.
 
 Reference and rail sequencing
 -----------------------------
@@ -1583,11 +1585,16 @@ request comes early, the flag holds a phase whose current is still high from
 its last pulse. LIMIT should therefore lie below OC_PHASE_CFG.LIMIT by about
 one pulse's rise at the lowest switching frequency and highest output voltage
 in use. For example, with 150 nH per phase, 12 V in, 0.8 V out and 300 kHz a
-pulse adds about 16.6 A, so the reset values (25.0 A and 40.0 A) allow a peak
-of about 41.6 A. That peak stays above 40.0 A for about 0.3 us, less than the
-eight consecutive sets that OC_PHASE_CFG.COUNT requires at its reset value
-with sets 80 ns apart. If you lower COUNT or run a larger ripple, you must
-lower LIMIT to match.
+pulse adds about 16.6 A, so a LIMIT of 25.0 A (its reset value) and the
+overcurrent limit of 40.0 A allow a peak of about 41.6 A. That peak stays
+above 40.0 A for about 0.3 us, less than the eight consecutive sets that
+OC_PHASE_CFG.COUNT requires at its reset value with sets 80 ns apart. If you
+lower COUNT or run a larger ripple, you must lower LIMIT to match. LIMIT also
+caps what one phase can carry at about LIMIT plus half its ripple, so it
+must stay above the highest current that each phase must deliver, soft-start
+included. With a single phase at 20 A, a 3 mF output and the reset soft-start
+rate of 5 mV/us, a phase needs about 35 A, so 25.0 A holds its starts and
+slows the soft-start.
 
 A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
 which makes it not pickable from the next cycle. After max(COUNT, 1)

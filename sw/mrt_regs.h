@@ -441,7 +441,7 @@
 
 /* ILIM_CFG, read-write */
 #define MRT_ILIM_CFG_OFFSET                      0x0C4u
-#define MRT_ILIM_CFG_RESET                       0x800000FAu
+#define MRT_ILIM_CFG_RESET                       0x000000FAu
 #define MRT_ILIM_CFG_RW_MASK                     0x80000FFFu
 #define MRT_ILIM_CFG_LIMIT_SHIFT                 0u
 #define MRT_ILIM_CFG_LIMIT_WIDTH                 12u

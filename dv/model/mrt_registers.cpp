@@ -44,7 +44,7 @@ std::vector<RegDef> build_table() {
       {"SHED_CFG", 0x098, A::kReadWrite, kWordMask, 50u | (100u << 16), G::kLimits},
       {"SHED_DWELL", 0x09C, A::kReadWrite, 0x010FFFFF, 50u | (2u << 16), G::kLimits},
       {"SHARE_CFG", 0x0C0, A::kReadWrite, 0x000F1FFF, 16u | (8u << 8) | (6u << 16), G::kCurrentSense},
-      {"ILIM_CFG", 0x0C4, A::kReadWrite, 0x80000FFF, 250u | (1u << 31), G::kLimits},
+      {"ILIM_CFG", 0x0C4, A::kReadWrite, 0x80000FFF, 250u, G::kLimits},
       {"CAL_CTRL", 0x100, A::kReadWrite, 0x1FF, 0, G::kDirect},
       {"CAL_STATUS", 0x104, A::kReadOnly, 0, 0, G::kNone},
       {"CAL_RESULT", 0x108, A::kReadOnly, 0, 0, G::kNone},

@@ -679,7 +679,7 @@ package mrt_regs_layout_pkg;
       dwell_us: UsW'(50),
       default: '0
   };
-  localparam reg_ilim_cfg_t IlimCfgReset = '{en: 1'b1, limit: CurW'(250), default: '0};
+  localparam reg_ilim_cfg_t IlimCfgReset = '{en: 1'b0, limit: CurW'(250), default: '0};
   localparam limit_regs_t LimitRegsReset = '{
       ov_cfg: OvCfgReset,
       uv_cfg: UvCfgReset,
