@@ -72,7 +72,8 @@ struct StatusRead {
 // set when e > ON while armed and cleared when e < OFF at the edge after a
 // sample registers, and cleared at any edge outside REGULATE or with EN low.
 // A sample below -ON disarms it until (SETTLE + 4) x 16 samples in a row with
-// boost low have been within the smaller of ON and OFF of the reference.
+// boost low have been within the smaller of ON and OFF of the reference, and
+// so does a sample under boost that rises past the setting sample's e + ON.
 class BoostWatch : public PortObserver {
  public:
   BoostWatch(int on, int off, int settle, bool enable) : on_(on), off_(off), settle_(settle), enable_(enable) {}
@@ -105,21 +106,24 @@ class BoostWatch : public PortObserver {
   void on_pwm(const PwmEdge&) override {}
 
   // Boost and its arming over the recorded edges. A cycle t is saturated when
-  // triggers were registered at edges t and t-3; triggers are not at the
-  // ports, so they come from the reference model, and without it no cycle is
-  // taken as saturated.
+  // the rail is in REGULATE and triggers were registered at edges t and t-3.
+  // Triggers are not at the ports, so they come from the reference model, and
+  // without it no cycle is taken as saturated. Power good is high exactly in
+  // REGULATE, and the sample at edge t+1 shows it for cycle t.
   void replay(const std::function<bool(uint64_t)>& trigger) {
     bool boost = false;
     bool armed = true;
     bool due = false;
     int error = 0;
     int run = 0;
+    int rise_limit = 0;
     changes_.clear();
     samples_.clear();
     armed_changes_.clear();
     rearms_.clear();
     blocked_ = 0;
     saturation_disarms_ = 0;
+    rise_disarms_ = 0;
     for (const auto& step : steps_) {
       if (!step.running) {
         boost = false;
@@ -130,7 +134,7 @@ class BoostWatch : public PortObserver {
         continue;
       }
       const uint64_t edge = step.cycle;
-      const bool saturated = trigger && edge >= 4 && trigger(edge - 1) && trigger(edge - 4);
+      const bool saturated = trigger && step.pgood && edge >= 4 && trigger(edge - 1) && trigger(edge - 4);
       bool next = boost;
       const bool was_armed = armed;
       if (due) {
@@ -150,6 +154,9 @@ class BoostWatch : public PortObserver {
         run = (boost || !in_band) ? 0 : std::min(run + 1, 4096);
         if (error < -on_) {
           armed = false;
+        } else if (boost && error > rise_limit) {
+          if (armed) ++rise_disarms_;
+          armed = false;
         } else if (!boost && in_band && run >= (settle_ + 4) * 16) {
           if (!armed) rearms_.push_back(edge);
           armed = true;
@@ -158,6 +165,9 @@ class BoostWatch : public PortObserver {
       if (due && !was_armed && !boost && error > on_) ++blocked_;
       if (due) samples_.push_back({edge, error, next});
       if (next != boost) changes_.push_back({edge, next, error, step.stages});
+
+      // Register the rise limit at the edge that sets boost
+      if (next && !boost) rise_limit = error + on_;
       if (armed != was_armed) armed_changes_.push_back({edge, armed});
       boost = next;
       due = step.adc_valid;
@@ -235,6 +245,7 @@ class BoostWatch : public PortObserver {
   const std::vector<uint64_t>& rearms() const { return rearms_; }
   int blocked() const { return blocked_; }
   int saturation_disarms() const { return saturation_disarms_; }
+  int rise_disarms() const { return rise_disarms_; }
 
  private:
   struct Step {
@@ -253,6 +264,7 @@ class BoostWatch : public PortObserver {
   std::vector<Step> steps_;
   int blocked_ = 0;
   int saturation_disarms_ = 0;
+  int rise_disarms_ = 0;
   std::vector<uint64_t> rearms_;
   std::vector<std::pair<uint64_t, bool>> armed_changes_;
   SenseLimits sense_;
@@ -698,7 +710,8 @@ void follow_boost(Session& session, BoostWatch& watch, const std::string& suffix
   const auto& trigger = session.model().trigger;
   watch.replay(trigger);
   session.report().check("saturation rule" + suffix, static_cast<bool>(trigger),
-                         trigger ? format("%d disarms on a saturated loop", watch.saturation_disarms())
+                         trigger ? format("%d disarms on a saturated loop, %d on a rise under boost",
+                                          watch.saturation_disarms(), watch.rise_disarms())
                                  : std::string("the reference model gives no triggers, so the bench cannot follow "
                                                "the disarm on a saturated loop"));
 }
@@ -898,8 +911,6 @@ int run_boost(const SimOptions& options) {
     if (sample.edge * kClockPeriodPs >= at) largest = std::max(largest, sample.error);
   }
 
-  // A step that never crosses ON must leave boost low; the boost checks need a
-  // boost and are left out
   // A step that never crosses ON, or finds boost disarmed by the loop's
   // saturation or an overshoot, must leave boost low; the boost checks need a
   // boost and are left out
