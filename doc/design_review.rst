@@ -474,12 +474,14 @@ case whose test is not written yet says so.
        as its off-time allows, and one phase reaches 44.6 A against the
        40 A limit. The rail is back within 1 % only 286.5 us after the step.
      - medium
-     - A per-phase valley limit (ILIM_CFG, reset 25.0 A, enabled) holds a
-       phase's next start while its corrected current sample is above the
-       limit, and the request passes to another phase. An error sample above
-       BOOST_CFG.ON in REGULATE clears every shed mark, whether boost is
-       enabled or armed, so a step brings the shed phases back even when
-       boost cannot set.
+     - A per-phase valley limit (ILIM_CFG, LIMIT 25.0 A at reset, off at
+       reset because the limit depends on the plant) holds a phase's next
+       start while its corrected current sample is above the limit, and the
+       request passes to another phase. An error sample above BOOST_CFG.ON
+       in REGULATE clears every shed mark, whether boost is enabled or
+       armed, so a step brings the shed phases back even when boost cannot
+       set. With the boost rule of R41 the case passes with the valley limit
+       off as well (a single run at ON 10 mV), and the tests run it on.
      - ``top_boost_r40_on10`` to ``top_boost_r40_on40`` (no protection
        cause, within 1 % from 20 us after the step to the end of the run),
        the sequencer's ``a_start_not_held`` assertion, and the

@@ -10,13 +10,14 @@ to coarse-only timing while the rail stays up.
 
 The block is written in SystemVerilog for a 400 MHz core clock. What is seen
 at its ports and registers is specified in `doc/interface.rst`. This is
-release 1.0, which the ID register reports (MAJOR 1, MINOR 0), with the
-fixes to calibration, recovery and boost listed in `doc/design_review.rst`
-(R31 to R40).
+release 1.1, which the ID register reports (0x4D520101, MAJOR 1, MINOR 1).
+It adds to release 1.0 the fixes to calibration, recovery, boost and the
+protection responses listed in `doc/design_review.rst` (R31 to R44), among
+them a per-phase valley current limit (ILIM_CFG) and STATUS.BOOST_ARMED.
 
-The repository also holds Murter-DPC (`mrt_dpc_top`), a processor
-droop-response and power-capping controller, described in its own section
-below.
+Release 1.1 also adds Murter-DPC (`mrt_dpc_top`), a processor droop-response
+and power-capping controller with its own ID register (0x44500101, release
+1.1), described in its own section below.
 
 ```
              APB4                   error ADC            Vin, temperature
@@ -45,11 +46,15 @@ below.
 
 - Voltage loop with a carry-save PID (integrator clamp and freeze), a
   two-term synthetic ramp and a hold-off trigger, sample to PWM in 6 cycles,
-  and boost with hysteresis, which an overshoot disarms until the error has
-  settled.
+  and boost with hysteresis. An overshoot, a loop that already triggers as
+  fast as it can, or an error that keeps rising under boost disarms boost
+  until the error has settled, so boost helps on load ramps and never adds
+  charge on top of a step that the loop is answering.
 - Round-robin sequencer with a pending trigger that only a start clears,
-  minimum off-time, boost overlap with one boost start per phase in each
-  boost interval, and phase add and shed with hysteresis.
+  minimum off-time, a per-phase valley current limit that holds a phase's
+  next start and passes the request on, boost overlap with one boost start
+  per phase in each boost interval, and phase add and shed with hysteresis.
+  Every shed phase returns on the first error sample above BOOST_CFG.ON.
   One take-out state per phase serves shedding and PHASE_EN alike, so
   PHASE_EN can change while the rail runs and no pulse is ever cut.
 - On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, rounded to
@@ -68,7 +73,9 @@ below.
   dropped retry, a trim-limit cause for a phase held at code 0 or 63, a
   dead line kept out of the log after its give-up, tracking freeze, and
   latch, shutdown or hiccup responses to overvoltage, undervoltage,
-  overcurrent and over-temperature.
+  overcurrent and over-temperature. A shutdown keeps the rail off for at
+  least HICCUP_CFG.WAIT_US, and shutdowns and hiccups share one restart
+  bound that ends in LATCHED.
 - Current sense with offset and gain correction, a sharing loop and
   telemetry.
 - APB4 registers with shadow groups applied at safe points, and a C header
@@ -82,6 +89,7 @@ below.
 |---|---|
 | `rtl/` | RTL, one folder per unit, file list `rtl/mrt.f`; the droop and power controller in `rtl/dpc/`, file list `rtl/mrt_dpc.f` |
 | `dv/sim/` | `mrt_sim`, the C++ bench with the plant and delay-line models |
+| `dv/common/` | the APB master, check report and random source that both benches build from |
 | `dv/model/` | transaction-level reference model |
 | `dv/tb/` | unit testbenches of the calibration engine and the on-time generator |
 | `dv/checkers/` | bound assertion checkers |
