@@ -207,26 +207,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   of dips and overshoots that release 1.0 showed here is gone: the rail trace
   of the same command (`--rail-csv`) stays within 8 mV from 13.6 us after
   the step, which the test itself does not score.
-- On a 1 A/ns step boost cannot make the undershoot smaller, because the
-  lowest point is set by the ESR before the first error sample that sets
-  boost reaches the sequencer. At 300 kHz it makes the overshoot larger:
-  36.0 to 52.7 mV with ON from 10 mV to 40 mV, against 10.2 mV when the step
-  does not reach ON (`top_boost_settle_on*`). The default BOOST_CFG.ON of
-  50 mV is not crossed by the 20 A to 140 A steps.
-- At 300 kHz with three phases shed, a 20 A to 140 A step 17 us after power
-  good ends in a phase overcurrent hiccup when boost sets (ON from 10 mV to 40
-  mV tried, and ON 20 mV on release 1.0). A phase that had its boost start is
-  started again by requests as soon as its off-time allows, and with the
-  current share not yet settled one phase reaches 44.6 A against the 40 A
-  limit. No test covers it, and the boost tests with shedding step 137 us
-  after power good, by which time two phases are shed.
-- The rule that boost cannot sustain a limit cycle is tested for the 20 A to
-  140 A step at 300 kHz with ON from 10 mV to 50 mV, OFF at half of ON and
-  SETTLE at 0, and for the ramps at 600 kHz. Single runs of the boost command
-  outside the test list, at 600 kHz and 1.5 MHz with ON at 10 mV, and at
-  300 kHz with SETTLE at 127 or with OFF (30 mV) above ON (20 mV), also
-  settled within 1 % inside 20 us, but no test keeps them. Whether boost is
-  armed is not shown in any register.
 - A held background retry is dropped when the rail enters OFF or LATCHED,
   and a retry held in OFF is dropped when the rail leaves OFF. The phase then
   stays coarse-only until its line next passes, which the startup
@@ -243,11 +223,6 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   for the present design: the hiccup at 410 us comes between the first
   failure (402 us) and the first retry (416 us), and the shutdown at 419 us
   while the second retry is held.
-- The coverage, cover point and CI time rows of Measured results were
-  measured before the fixes of the design review's R31 to R35. Those fixes
-  add five tests (`top_replica_drift` gained a check as well) and the cover
-  point `phase_line_trim_limit`, which have not been through `make coverage`
-  or `.ci/run` yet.
 - The bracket check has no margin for drift during an attempt (see Drift
   during an attempt in the specification). The drift test logs one bracket
   failure at startup, whose retry passes.
@@ -262,11 +237,16 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   and followed by an entry after it. The stamps do not show whether that
   entry was written to the log after the step, which the placement aims at
   but the test cannot see.
-- The reference model does not predict protection responses, the cause
-  log's timing or the end of calibration, and it scores add and shed
-  decisions within windows of 4,000 and 8,000 cycles rather than to the
-  cycle. It follows line readiness, the shed mark and the exact pulse-done of
-  a draining phase from the ports, and reports every resynchronization. The
+- The reference model predicts the protection responses and the restart
+  count, but not the cause log's timing or the end of calibration, and it
+  scores add and shed decisions within windows of 4,000 and 8,000 cycles
+  rather than to the cycle, so it cannot check that a shed cancel restarts a
+  dwell of 11 us or less. It does not model a RAIL_EN clear that meets a
+  protection response in one cycle, takes the strongest response when two
+  conditions with different responses rise in one cycle, and accepts the
+  restart counter's clear after WAIT_US in REGULATE within one tick. It
+  follows line readiness, the shed mark and the exact pulse-done of a
+  draining phase from the ports, and reports every resynchronization. The
   fallback, recovery and take-out sequences are checked by the bench's
   `recover` and `corner` commands from the specification, and the protection
   responses by its `protect` command.
@@ -281,16 +261,35 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   task of `make formal` reaches a second start under one boost. A bounded
   search on a copy with the earlier rule, outside CI, found the violation at
   step 8.
-- The specification gives no cycle count from the sample that raises a
-  protection cause to the stage enables falling, so the `protect` tests
-  accept the fall 2 to 4 cycles after that cycle (the design takes 2). It
-  also gives no action code for the hiccup-limit entry and no index for rail
-  entries other than overcurrent, and the tests do not check them.
 - A shutdown on overvoltage lasts until the output has fallen below
   OV_CFG.THRESHOLD, about 220 us in `top_prot_ov_shutdown`, because the
   reference code is 0 in FAULT_OFF and the error is then minus the output.
-  A shutdown on undervoltage restarts at once, because undervoltage is
-  masked without power good. Both follow the specification's rules.
+  A shutdown on undervoltage or overcurrent restarts after
+  HICCUP_CFG.WAIT_US, because both conditions clear as soon as the stages
+  are off. Both follow the specification's rules.
+- A shutdown condition that is seen clear once in FAULT_OFF counts as
+  cleared even if it rises again before the off time ends. The rail then
+  restarts, and the condition is answered again when the rail enters
+  SOFTSTART and counts against the restart bound.
+- The persistent undervoltage of `top_prot_uv_restart_bound` is a load that
+  steps again 5 us after each power good, not a standing short, because the
+  bench's plant has no short to ground.
+- The valley current limit acts on the latest corrected current sample of
+  each phase, not on a sample taken at the valley, so a LIMIT or EN change
+  acts at each phase's next sample set, and a sample taken near the peak can
+  hold a start for up to one set (80 ns). A current sense that reads high
+  holds its phase's starts through the valley flag, so that phase stops
+  switching without reaching the overcurrent response and without a cause.
+- On release 1.0 only one of the four R40 runs (`top_boost_r40_on10`, ON
+  10 mV) ended in the phase overcurrent hiccup; the other three passed there
+  too. With the boost rule of R41 that run passes with the valley limit off
+  as well, so the tests show the boost and shed fixes more than the limit.
+- No test shows the rule that a loop saturated outside REGULATE does not
+  disarm boost changing a result, and the rise-under-boost disarm is reached
+  by one test (`top_boost_rise_disarm`), whose step is placed to reach it.
+- The ramp's cut of the undershoot by a third is met at ON 10 mV, the setting
+  of release 1.0's ramp figures. At ON 20 mV and above the ramps set boost
+  later or not at all, and the cut is smaller (see the boost table).
 - The layout slack figures are timed on wires extracted from the routed
   layout with the PDK's one set of extraction rules, which serves both
   corners, so the RC spread between the corners is not modelled. The layout
@@ -415,6 +414,12 @@ one. The bench's plant, loop gains and load are those of
 | Energy counter over a run | equal to the reference model at every read, within 0.04 % of the sum formed from the telemetry at the ports | exact | `make test` (`dpc_cap_*`, `dpc_energy_carry`) |
 | Torn energy reads | none in 2,113 low-then-high reads placed at every phase of the update, across 31 carries into the high word | none | `make test` (`dpc_energy_carry`) |
 | Synthesis at 2.5 ns, slow corner, four domains | 51,419 cells, 7,900 um2; worst slack before layout +54 ps on the core clock, +285 ps in the synthesis tool's layout estimate | no negative slack | `make synth-dpc` |
+| Test plan cover points of this block | 102 of 102 hit, none waived; lines 96.96 % and branches 94.81 % of its RTL in a coverage run of its own test lists alone (the figure for both blocks together is in the buck controller's table) | every point hit or waived with a reason, 90 % | `make coverage` |
+| Proofs of the throttle hold and release, the event log, the caps and raise limit, and the shadow commit | every property proved, unbounded (k-induction at depths 1 to 3 with lemmas, at one or two domains); each also run as concurrent SVA in `mrt_dpc_sim` and in the team's simulator | | `make formal`, `make simcheck` |
+| Layout of the whole four-domain block, 2.5 ns core clock, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +421.5 ps (WC) and +1,267.7 ps (BC), worst hold slack +67.6 ps (WC) and +31.2 ps (BC); 58,956 cells without fill, 8,417.5 um2 at 48.1 % utilization | every net routed, no DRC violation, no negative slack | `make pnr-dpc` |
+| Routed netlist against the RTL | proved equal | proved equal | `make pnr-dpc` |
+| Synthesized and routed netlists in `dpc_droop`, `dpc_cap_120` and `dpc_rand_init_random` | all pass against the reference model | one top-level test passes | `make gate-test-dpc` |
+| Synthesized and routed netlists from unknown state | every output at its reset value in reset, every output known for 3,000 cycles after release, and a droop on domain 0 raises its throttle level | every control output known | `make gate-reset-dpc` |
 | Mutants of its seven units (30 rows, m031 to m060, deliberate test bugs) | 27 killed (m036, m037, m053 and m057 by checks that the state is clear in reset), m041 proved equivalent by eqy, unbounded, at the throttle arbiter's ports, m032 and m059 waived as equivalent by reasoning (see Known issues) | every one killed or proved equivalent, two waived at most | `make mutants` |
 
 ### Known issues
@@ -422,9 +427,24 @@ one. The bench's plant, loop gains and load are those of
 Each item is also in `dv/dpc/tests/known_issues.txt` where a test shows it.
 That list is empty at present: every test of the block passes.
 
-- The sign-off of this block is not done yet. It has no cover points, no
-  formal proofs, no layout (`make pnr` takes only `mrt_top`) and no netlist
-  simulation. Its synthesized netlist has not been proved equal to the RTL.
+- The routed netlist is proved equal to the RTL with the equivalence
+  checker's control rule off, as for the buck controller, because with the
+  rule on the proof finds no partner for the reset synchronizer's output
+  flop and gives no answer. Glitches on the clock and the resets are
+  therefore not checked by the proof.
+- The limiter proof covers the cap bounds, the raise limit and the cycle in
+  which a cap changes, not the loop arithmetic, the package cap, the
+  anti-windup or the floor request. The commit proof does not cover the
+  decoding of COMMIT and FORCE_COMMIT or the reset values of the live copies.
+  The throttle proof runs at two domains and the log proof at one.
+- The cover point `lim_cap_raise_limited` is hit when a cap rises by exactly
+  RAISE_STEP, which it cannot tell apart from a loop whose output happens to
+  equal that value. The unit benches do not bind the cover modules, and the
+  fast-path bench is not built with coverage, so only `mrt_dpc_sim` tests
+  count towards the points and only the other benches towards lines.
+- `make pnr-dpc`, `make gate-test-dpc` and `make gate-reset-dpc` each run the
+  synthesis again, so two of them must not run at once. They are not part
+  of CI.
 - Mutant m032 is waived as equivalent by reasoning, not proved. The count
   that it changes is written only while the sense is lost or stuck, is read
   as 0 in that state, and is reloaded by the valid sample that ends it, so
