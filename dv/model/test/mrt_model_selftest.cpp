@@ -699,10 +699,10 @@ void register_file() {
   expect(registers.live(mrt::reg::kTsw) == ((21333 & 0xFF00) | 0x78), "the timing group applies the shadow");
   uint32_t value = 1;
   expect(registers.known_read(mrt::reg::kCtrl, value) && value == 0, "command bits read 0");
-  expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0x800000FA, "ILIM_CFG resets to LIMIT 250, EN 1");
+  expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0xFA, "ILIM_CFG resets to LIMIT 250, EN 0");
   registers.write(mrt::reg::kIlimCfg, 0x7FFFF123, 0xF);
   expect(registers.known_read(mrt::reg::kIlimCfg, value) && value == 0x123, "ILIM_CFG keeps LIMIT (11:0) and EN (31)");
-  expect(registers.live(mrt::reg::kIlimCfg) == 0x800000FA, "ILIM_CFG waits for a commit with the limits group");
+  expect(registers.live(mrt::reg::kIlimCfg) == 0xFA, "ILIM_CFG waits for a commit with the limits group");
   registers.write(mrt::reg::kCtrl, 0x2, 0xF);
   registers.apply(3);
   expect(registers.live(mrt::reg::kIlimCfg) == 0x123, "the limits group applies ILIM_CFG");
