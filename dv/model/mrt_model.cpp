@@ -1440,6 +1440,9 @@ void Model::protect(uint64_t edge) {
   const PortSample* now = sample(edge);
   const uint64_t cycle = edge - 1;
 
+  // Place a soft-start entry answered at once
+  if (rail_ == RailState::kCalibrate) softstart_answered(edge);
+
   // Rail of cycle t; a soft-start entry seen only at the ports is not timed exactly
   ProtectCycle rail;
   rail.cycle = cycle;
@@ -1474,6 +1477,47 @@ void Model::protect(uint64_t edge) {
                          : event.state == FaultState::kFaultOff ? RailState::kFaultOff
                                                                 : RailState::kHiccupWait;
   enter(next, edge, event.at_bound ? "restart bound" : "protection response");
+}
+
+// A condition present when calibration ends rises in the first SOFTSTART
+// cycle F and is answered at edge F+1, before the code steps or the stages
+// are released. The rise of fault_alert_o in cycle F+1 is then the only sign
+// at the ports, so F is taken from it. This works only while the cause log is
+// empty, because fault_alert_o is already high otherwise, and the rail is then
+// left to the STATUS reads. A calibration failure entry that raises
+// fault_alert_o in the same cycle as a flagged condition cannot be told apart.
+void Model::softstart_answered(uint64_t edge) {
+  const PortSample* now = sample(edge);
+  const PortSample* before = sample(edge - 1);
+  if (now == nullptr || before == nullptr || edge < 3 || !now->fault_alert || before->fault_alert) return;
+  const uint64_t rise = edge - 2;
+
+  // Step the first SOFTSTART cycle, hold on
+  ProtectCycle rail;
+  rail.cycle = rise;
+  rail.softstart = true;
+  rail.hold = true;
+  rail.tick_known = tick_locked_;
+  const ProtectEvent event = protect_.step(rail, protect_config(registers_));
+  if (event.kind != ProtectEvent::kResponse) return;
+
+  // Enter SOFTSTART at edge F, and take the response
+  resync("rail", format("fault_alert rose in cycle %llu with a condition in CALIBRATE", ull(edge - 1)));
+  enter(RailState::kSoftstart, rise, "answered at entry");
+  softstart_exact_ = true;
+  softstart_counted_ = true;
+  release_known_ = true;
+  held_samples_ = 0;
+  for (const RailLogEntry& entry : event.entries) {
+    rail_entries_.push_back(entry);
+    while (rail_entries_.size() > 64) rail_entries_.pop_front();
+  }
+  if (event.state == FaultState::kNone) return;
+  check_response(rise, event.condition);
+  const RailState next = event.state == FaultState::kLatched  ? RailState::kLatched
+                         : event.state == FaultState::kFaultOff ? RailState::kFaultOff
+                                                                : RailState::kHiccupWait;
+  enter(next, rise + 1, event.at_bound ? "restart bound" : "protection response");
 }
 
 // The state changes at edge F+1, and the stages fall at edge F+2

@@ -254,6 +254,7 @@ class Model : public ReferenceModel {
   bool softstart_counted_ = false;
   std::deque<RailLogEntry> rail_entries_;
   void protect(uint64_t edge);
+  void softstart_answered(uint64_t edge);
   void check_response(uint64_t rise, int condition);
   void check_rail_entry(uint64_t edge, uint32_t data);
   bool wait_predicted() const;

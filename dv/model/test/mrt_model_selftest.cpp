@@ -653,6 +653,25 @@ void protection() {
              run.event.entries[0].action == mrt::kActionLogged,
          "undervoltage rises in the first REGULATE cycle and is logged with action logged");
 
+  // Over-temperature from CALIBRATE rises in the first SOFTSTART cycle, hold on
+  mrt::ProtectionModel calibrated;
+  calibrated.temperature_sample(500, config.ot_limit + 1, config);
+  run = run_protect(calibrated, config, 500, 899, false);
+  expect(run.event.kind == mrt::ProtectEvent::kNone, "over-temperature does not count in CALIBRATE");
+  mrt::ProtectCycle first;
+  first.cycle = 900;
+  first.softstart = true;
+  first.hold = true;
+  first.tick_known = true;
+  calibrated.settle(900, config);
+  const mrt::ProtectEvent answered = calibrated.step(first, config);
+  expect(answered.kind == mrt::ProtectEvent::kResponse && answered.state == mrt::FaultState::kFaultOff &&
+             answered.entries.size() == 1 && answered.entries[0].cause == 13 && answered.entries[0].index == 0 &&
+             answered.entries[0].action == mrt::kActionShutdown && answered.entries[0].raised == 900,
+         "over-temperature present at the SOFTSTART entry in cycle 900 rises there and shuts down");
+  expect(calibrated.restarts() == 1 && calibrated.restart_history().at(901) == 1 && calibrated.restart_history().at(900) == 0,
+         "the shutdown at the SOFTSTART entry counts as a restart from edge 901");
+
   // Per-phase overcurrent: phases 3 and 5 over 40.0 A, COUNT 2, sets accepted in cycles 100 and 130
   mrt::ProtectionModel current;
   config.oc_phase_count = 2;
