@@ -115,8 +115,8 @@ You need Verilator 5, slang, Verible, Yosys with SymbiYosys, g++ and Python
 | `make lint` | the RTL's formatting, then Verilator `-Wall` and slang on the four builds of `mrt_top` and both builds of `mrt_dpc_top` |
 | `make elab` | synthesis lint of `mrt_top` and both builds of `mrt_dpc_top`: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests of both blocks |
-| `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger and its take-out states |
-| `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live` with every bound checker, in the team's simulator (see `tools/`) |
+| `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger and its take-out states, the rail state machine's off time and restart bound, and the droop and power controller's throttle, event log, limiter and shadow commit |
+| `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live`, and four `mrt_dpc_sim` tests and the limiter bench of the droop and power controller, with every bound checker, in the team's simulator (see `tools/`) |
 | `make coverage` | tests with line and branch coverage, and the test plan's cover points; given with `test`, as CI does, it is the only run of the tests and `test` takes its verdict |
 | `make mutants` | the mutant table of both blocks |
 | `make synth` | synthesis of the full design at 400 MHz |
@@ -125,6 +125,7 @@ You need Verilator 5, slang, Verible, Yosys with SymbiYosys, g++ and Python
 | `make pulse-gate` | checks that each phase's pulse gate is one cell in the synthesized netlist |
 | `make gate-test` | `top_coarse_600k` and `top_rand_init` on the synthesized netlist |
 | `make gate-reset` | the synthesized netlist from unknown state through reset |
+| `make pnr-dpc`, `make gate-test-dpc`, `make gate-reset-dpc` | the same layout, equivalence and netlist runs for `mrt_dpc_top`, whole at four domains, from `syn/dpc_config.mk` and `syn/mrt_dpc_top.sdc` |
 
 `make pnr` places and routes the full design in one piece, from the
 constraints in `syn/mrt_top.sdc` and the settings in `syn/config.mk`. It runs
@@ -162,8 +163,11 @@ with it. The targets are the requirements' figures.
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
 | Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
 | Load step 20 A to 140 A with boost at 600 kHz (ON 20 mV, step 17 us after power good) | 41.84 mV undershoot, boost held for 7.28 us, or 8.64 us with OFF at 5 mV | | `make test` (`top_boost_step`, `top_boost_step_held`) |
-| Load step 20 A to 140 A with boost at 300 kHz with two phases shed (ON 30 mV and 20 mV, step 137 us after power good) | 39.94 mV undershoot, boost held for 0.24 us and 0.32 us, 30.8 and 30.9 mV overshoot | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
-| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 14.5, 11.4, 11.4, 11.4 and 13.1 us after the step to the end of the 300 us run (limit 20 us); 42.2 to 42.5 mV undershoot, the same as at 50 mV, which the step does not reach; 52.7, 36.1, 36.1 and 36.0 mV overshoot, against 10.2 mV at 50 mV | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
+| Load step 20 A to 140 A with boost at 300 kHz with two phases shed (ON 30 mV and 20 mV, step 137 us after power good) | 39.94 mV undershoot and 9.3 mV overshoot; boost does not set, because the loop saturates before the error passes ON, and the shed phases return on the first sample above ON | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
+| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 12.7 us (ON 10 mV) and 13.1 us (ON 20 to 50 mV) after the step to the end of the 300 us run (limit 20 us); 42.20 to 42.45 mV undershoot and 9.57 to 10.19 mV overshoot; boost sets only at ON 10 mV | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
+| The same step at 600 kHz and 1.5 MHz with ON 10 mV, and at 300 kHz with SETTLE 127 or with OFF (30 mV) above ON (20 mV) | within 1 % from 7.9, 13.6, 13.1 and 13.1 us after the step to the end of the run | within 20 us | `make test` (`top_boost_settle_600k_on10`, `top_boost_settle_1m5_on10`, `top_boost_settle_300k_settle127`, `top_boost_settle_300k_off_above`) |
+| Load step 20 A to 140 A at 300 kHz with three phases shed, 17 us after power good, ON 10, 20, 30 and 40 mV (the design review's R40, valley limit on) | no cause logged; within 1 % from 13.2, 14.2, 14.6 and 13.7 us after the step to the end of the 500 us run; 40.7 to 40.9 mV undershoot, 9.8 to 13.3 mV overshoot | no protection response, within 1 % within 20 us | `make test` (`top_boost_r40_on10` to `top_boost_r40_on40`) |
+| Persistent per-phase overcurrent, total overcurrent and undervoltage with their response at shutdown (HICCUP_CFG.WAIT_US 20, MAX 3) | three restarts, each FAULT_OFF left exactly at the tick the off-time rule gives (20.2 to 20.8 us after entry), then LATCHED with the cause 14 entry (index 0, action latch); stages and PWM low from F+2 after the cycle F in which each condition rises | every retry bounded | `make test` (`top_prot_oc_phase_restart_bound`, `top_prot_oc_total_restart_bound`, `top_prot_uv_restart_bound`) |
 | Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
 | Line and branch coverage of the RTL of both blocks | 96.1 % of lines, 96.0 % of branches over 281 tests and the two known issues, no exclusion | 90 % | `make coverage` |
@@ -177,6 +181,26 @@ with it. The targets are the requirements' figures.
 | Pulse gate delay after layout, port buffers and wires included | 62.3 to 64.8 ps at the slow corner (latest path of each phase), 26.3 to 26.7 ps at the fast corner (earliest) | | `make pnr` |
 | Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model; so does the routed netlist | one top-level test passes | `make gate-test`, and with `GATE_NETLIST` for the routed netlist |
 | Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release; the same for the routed netlist | every control output known | `make gate-reset`, and with `GATE_NETLIST` for the routed netlist |
+
+Boost against BOOST_CFG.EN at 0, undershoot and overshoot in mV, with OFF at
+half of ON, 8 phases at 0.8 V, the steps 20 A to 140 A at 1 A/ns and the
+ramps 120 A over 1 us and 5 us at 600 kHz. It is measured by `make test`
+(`top_boost_sweep_step_300k`, `_600k`, `_1m5`, `top_boost_sweep_ramp_1us`,
+`_5us`), which fails a run whose undershoot or overshoot is more than 2 mV
+above the EN 0 run, or a ramp whose undershoot at ON 10 mV is not cut to two
+thirds of it.
+
+| Case | EN 0 | ON 10 mV | ON 20 mV | ON 30 mV | ON 40 mV | ON 50 mV |
+|---|---|---|---|---|---|---|
+| Step, 300 kHz | 42.45 / 10.19 | 42.20 / 9.57 | 42.45 / 10.19 | 42.45 / 10.19 | 42.45 / 10.19 | 42.45 / 10.19 |
+| Step, 600 kHz | 41.85 / 12.30 | 41.84 / 1.03 | 41.84 / 0.87 | 41.85 / 12.30 | 41.85 / 12.30 | 41.85 / 12.30 |
+| Step, 1.5 MHz | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 |
+| Ramp over 1 us | 38.67 / 12.43 | 19.01 / 9.66 | 36.78 / 0.89 | 33.87 / 2.33 | 38.67 / 12.43 | 38.67 / 12.43 |
+| Ramp over 5 us | 30.43 / 11.67 | 13.12 / 11.51 | 21.14 / 6.36 | 30.43 / 7.78 | 30.43 / 11.67 | 30.43 / 11.67 |
+
+Where a cell equals the EN 0 run, boost did not set: the loop saturated
+before the error passed ON, or the error never reached it. Release 1.0 gave
+52.7, 36.1, 36.1 and 36.0 mV overshoot on the 300 kHz step at ON 10 to 40 mV.
 
 The bench's plant is eight 150 nH phases with 1.3 mOhm each, a 3 mF output
 bank with 0.3 mOhm ESR, 12 V in and a 60 A load unless a test says otherwise.
