@@ -190,6 +190,38 @@ because the feature or the test is not built yet.
        pulse
      - ``recov_shed_boost_step_in_pulse``
      - written, fails its rail window (a known issue)
+   * - Boost never worse than BOOST_CFG.EN at 0: for ON 10 mV to 50 mV with
+       OFF at half of ON, on the 1 A/ns step at 300 kHz, 600 kHz and
+       1.5 MHz and on both ramps, undershoot and overshoot at most 2 mV
+       above the EN 0 run, and the ramps' undershoot cut to two thirds at
+       ON 10 mV
+     - ``top_boost_sweep_step_300k``, ``top_boost_sweep_step_600k``,
+       ``top_boost_sweep_step_1m5``, ``top_boost_sweep_ramp_1us``,
+       ``top_boost_sweep_ramp_5us``
+     - written
+   * - Settling within 1 % inside 20 us at 600 kHz and 1.5 MHz with ON
+       10 mV, at 300 kHz with SETTLE 127 and with OFF above ON, a slow
+       re-arm before a second step, and a step whose error rises past ON
+       under boost; STATUS.BOOST_ARMED against the arming of the error
+       samples on every STATUS read
+     - ``top_boost_settle_600k_on10``, ``top_boost_settle_1m5_on10``,
+       ``top_boost_settle_300k_settle127``, ``top_boost_settle_300k_off_above``,
+       ``top_boost_settle_600k_slow_rearm``,
+       ``top_boost_settle_1m5_slow_rearm``, ``top_boost_rise_disarm``
+     - written
+   * - The design review's R40: three phases shed, a 20 A to 140 A step
+       17 us after power good at 300 kHz, ON 10 mV to 40 mV, no protection
+       cause and the rail within 1 % from 20 us after the step
+     - ``top_boost_r40_on10`` to ``top_boost_r40_on40``
+     - written
+   * - A persistent per-phase overcurrent, total overcurrent and
+       undervoltage with their response at shutdown: restarts after the
+       minimum off time, to the tick, and LATCHED with the cause 14 entry at
+       the bound; the response timing, entry index and action of every
+       ``top_prot_*`` test checked exactly
+     - ``top_prot_oc_phase_restart_bound``,
+       ``top_prot_oc_total_restart_bound``, ``top_prot_uv_restart_bound``
+     - written
    * - Shed dwell and hysteresis
      - ``top_shed_dwell``
      - written
@@ -375,6 +407,22 @@ points, and none is waived.
        boost is disarmed
      - ``boost_rearmed``, ``boost_held_unarmed``
      - ``top_boost_settle_on10``, ``top_boost_ramp_5us``
+   * - Boost disarmed by a saturated loop, by an error that rises past ON
+       under boost, and a loop saturated while boost holds
+     - ``boost_saturated_disarm``, ``boost_rise_disarm``,
+       ``boost_saturated_under_boost``
+     - ``top_boost_settle_on10``, ``top_boost_sweep_step_300k``,
+       ``top_boost_rise_disarm`` (``boost_rise_disarm``)
+   * - A start passed to another phase by the valley limit, and shed marks
+       cleared by an error sample above ON
+     - ``valley_passes_phase``, ``shed_cancel_clears``
+     - ``top_step_shed``, ``top_boost_r40_on10`` to ``top_boost_r40_on40``,
+       ``top_boost_step_shed``
+   * - A shutdown that latches at the restart bound, and a FAULT_OFF exit
+       held by the minimum off time
+     - ``shutdown_restart_limit``, ``fault_off_held``
+     - ``top_prot_oc_phase_restart_bound``,
+       ``top_prot_oc_total_restart_bound``, ``top_prot_uv_restart_bound``
    * - A phase that already had its boost start pickable again under the same
        boost, and held back by its boost flag
      - ``boost_flag_blocks_pick``
