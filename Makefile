@@ -71,7 +71,7 @@ help:
 	@echo "make test       unit and top-level tests (make test TESTS='a b' runs some)"
 	@echo "make coverage   tests with line and branch coverage, $(COVERAGE_MIN)% or more, and the cover points"
 	@echo "make formal     SymbiYosys proofs in dv/formal/"
-	@echo "make simcheck   on-time unit tests and a fault test with every bound checker, in the team's simulator"
+	@echo "make simcheck   on-time unit tests, fault and DPC tests and the limiter bench with every bound checker, in the team's simulator"
 	@echo "make mutants    the mutant shares of the units (dv/mutants/tests.txt)"
 	@echo "make synth      synthesis of the full build against the ASAP7 slow corner"
 	@echo "make pnr        place and route, then equivalence of the routed netlist"
