@@ -1499,7 +1499,10 @@ void Model::softstart_answered(uint64_t edge) {
   rail.hold = true;
   rail.tick_known = tick_locked_;
   const ProtectEvent event = protect_.step(rail, protect_config(registers_));
-  if (event.kind != ProtectEvent::kResponse) return;
+
+  // Leave a log-only answer to the stage release seen at the ports, since the
+  // rail stays in SOFTSTART and the release is timed from there
+  if (event.kind != ProtectEvent::kResponse || event.state == FaultState::kNone) return;
 
   // Enter SOFTSTART at edge F, and take the response
   resync("rail", format("fault_alert rose in cycle %llu with a condition in CALIBRATE", ull(edge - 1)));
@@ -1512,7 +1515,6 @@ void Model::softstart_answered(uint64_t edge) {
     rail_entries_.push_back(entry);
     while (rail_entries_.size() > 64) rail_entries_.pop_front();
   }
-  if (event.state == FaultState::kNone) return;
   check_response(rise, event.condition);
   const RailState next = event.state == FaultState::kLatched  ? RailState::kLatched
                          : event.state == FaultState::kFaultOff ? RailState::kFaultOff
