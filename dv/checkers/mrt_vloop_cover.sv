@@ -39,23 +39,16 @@ module mrt_vloop_cover
   assign above_on       = err_i > $signed({2'b00, boost_on_i});
   assign held_unarmed   = sample_valid_i && above_on && !boost_i && !boost_armed_i;
 
-  boost_entry :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) boost_i && !boost_q);
-  boost_exit :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) !boost_i && boost_q);
+  boost_entry : cover property (@(posedge clk_i) disable iff (!rst_ni) boost_i && !boost_q);
+  boost_exit : cover property (@(posedge clk_i) disable iff (!rst_ni) !boost_i && boost_q);
 
   // Arming
-  boost_rearmed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) boost_armed_i && !boost_armed_q);
-  boost_held_unarmed :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) held_unarmed);
+  boost_rearmed : cover property (@(posedge clk_i) disable iff (!rst_ni) boost_armed_i && !boost_armed_q);
+  boost_held_unarmed : cover property (@(posedge clk_i) disable iff (!rst_ni) held_unarmed);
 
   // Saturated loop
-  boost_saturated_disarm :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) loop_saturated && boost_armed_i);
-  boost_rise_disarm :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) sample_valid_i && rise_over_i && boost_armed_i);
-  boost_saturated_under_boost :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) loop_saturated && boost_i);
+  boost_saturated_disarm : cover property (@(posedge clk_i) disable iff (!rst_ni) loop_saturated && boost_armed_i);
+  boost_rise_disarm : cover property (@(posedge clk_i) disable iff (!rst_ni) sample_valid_i && rise_over_i && boost_armed_i);
+  boost_saturated_under_boost : cover property (@(posedge clk_i) disable iff (!rst_ni) loop_saturated && boost_i);
 
 endmodule
