@@ -179,8 +179,8 @@ with it. The targets are the requirements' figures.
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
 | Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
 | Pulse gate delay after layout, port buffers and wires included | 62.4 to 65.6 ps at the slow corner (latest path of each phase), 26.4 to 26.7 ps at the fast corner (earliest) | | `make pnr` |
-| Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model; so does the routed netlist | one top-level test passes | `make gate-test`, and with `GATE_NETLIST` for the routed netlist |
-| Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release; the same for the routed netlist | every control output known | `make gate-reset`, and with `GATE_NETLIST` for the routed netlist |
+| Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model (the routed netlist was run the same way on release 1.0, not on 1.1) | one top-level test passes | `make gate-test` |
+| Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release (the routed netlist was run the same way on release 1.0, not on 1.1) | every control output known | `make gate-reset` |
 
 Boost against BOOST_CFG.EN at 0, undershoot and overshoot in mV, with OFF at
 half of ON, 8 phases at 0.8 V, the steps 20 A to 140 A at 1 A/ns and the
