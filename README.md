@@ -170,8 +170,8 @@ with it. The targets are the requirements' figures.
 | Persistent per-phase overcurrent, total overcurrent and undervoltage with their response at shutdown (HICCUP_CFG.WAIT_US 20, MAX 3) | three restarts, each FAULT_OFF left exactly at the tick the off-time rule gives (20.2 to 20.8 us after entry), then LATCHED with the cause 14 entry (index 0, action latch); stages and PWM low from F+2 after the cycle F in which each condition rises | every retry bounded | `make test` (`top_prot_oc_phase_restart_bound`, `top_prot_oc_total_restart_bound`, `top_prot_uv_restart_bound`) |
 | Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
-| Line and branch coverage of the RTL of both blocks | 95.8 % of lines (2,776 of 2,898), 96.0 % of branches (2,634 of 2,744) over 303 tests and the two known issues, no exclusion | 90 % | `make coverage` (a `.ci/run` of 3270801 on six cores; see Known issues) |
-| Test plan cover points of both blocks | 224 of 224 hit over every test (122 of the buck controller, 102 of the droop and power controller), none waived | every point hit or waived with a reason | `make coverage` (the same run) |
+| Line and branch coverage of the RTL of both blocks | 95.8 % of lines (2,776 of 2,898), 96.0 % of branches (2,633 of 2,744) over 303 tests and the two known issues, no exclusion | 90 % | `make coverage` |
+| Test plan cover points of both blocks | 224 of 224 hit over every test (122 of the buck controller, 102 of the droop and power controller), none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants of the buck controller (m001 to m030, deliberate test bugs) killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks | 20 min 46 s and 27 min 7 s in two runs on this machine's 8 cores, with every check passed, using 7,840 and 10,107 CPU seconds; on two cores that is about 65 to 85 min, estimated from the CPU time and not run for the whole command (the buck controller's coverage run and mutants, pinned with `taskset -c 0,1` on a loaded machine, took 30 and 25 min) | about 30 min on 8 cores, under 90 min on two | `.ci/run`, the runner's CPU figures |
 | Synthesis of the full design at 2.5 ns, slow corner | 42,430 cells, 6,871 um2; worst slack before layout +172 ps on the core clock, +1,557 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +145 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
