@@ -828,7 +828,8 @@ and shed). A phase is *pickable* in cycle n when:
   nor over its valley limit in cycle n-1;
 * it has no pulse in progress and was not picked in cycle n-1;
 * a pulse started at edge n+2 would start no earlier than
-  max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
+  max(MIN_OFF, 4) cycles, with MIN_OFF of cycle n-1, after the edge that
+  registered its last pulse-done.
 
 The request in cycle n is the pending flag or a trigger registered at edge n.
 The pending flag is cleared in any cycle in which the rail is not running.
@@ -1568,7 +1569,8 @@ inactive phase. The balance correction, in fine LSBs, is clamp(S(p) >>> 12,
 plus or minus CLAMP). A phase above the average therefore gets a negative
 correction. For a set accepted in cycle v, the overcurrent flags of phase p
 register at edge v+4+p, the total overcurrent at v+12, the total at v+13 and
-the balance correction of phase p at v+21+p.
+the balance correction of phase p at v+21+p. A CLAMP applied in cycle a
+limits every phase's correction from edge a+2.
 
 A phase is over its valley limit when ILIM_CFG.EN is 1 and its corrected
 sample I(p), signed, is greater than ILIM_CFG.LIMIT. The valley flag of phase
@@ -1599,8 +1601,9 @@ slows the soft-start.
 A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
 which makes it not pickable from the next cycle. After max(COUNT, 1)
 consecutive sets over the limit the configured response is taken. Every phase
-over its limit counts as one condition, logged with the lowest such phase as
-its index. The sum of all eight corrected samples is checked the same way
+over its limit counts as one condition, and its entry's index is the lowest
+phase whose count has reached max(COUNT, 1) in the cycle the condition rises.
+The sum of all eight corrected samples is checked the same way
 against OC_TOTAL_CFG. A temperature sample above OT_CFG.LIMIT raises
 over-temperature, which clears when a sample falls below LIMIT minus
 HYSTERESIS. LIMIT and HYSTERESIS are unsigned.
@@ -1714,8 +1717,8 @@ only writes the entry and changes nothing.
 
 A protection cause is logged once per response, with source rail, the action
 taken and repeat count 1. Its index is 0, except for per-phase overcurrent,
-whose index is the lowest phase with its overcurrent flag high in the cycle
-the condition rises. The hiccup-limit entry has index 0 and action latch
+whose index is the lowest phase whose count has reached max(COUNT, 1) in the
+cycle the condition rises. The hiccup-limit entry has index 0 and action latch
 (4).
 
 A condition counts in a cycle when its flag is high and the rail is in
