@@ -586,6 +586,7 @@ SOFTSTART, 3 REGULATE, 4 FAULT_OFF, 5 HICCUP_WAIT and 6 LATCHED. The C header
 
 STATUS.BOOST and STATUS.BOOST_ARMED show the voltage loop's boost and arming
 state as registered at edge E0+1 of each sample (see Voltage loop, Boost).
+IRQ_STATUS.PGOOD_RISE and PGOOD_FALL set one edge after ``pgood_o`` changes.
 BOOST_ARMED is 1 after reset, because boost is armed from reset, and it
 changes in every rail state. ILIM_CFG sets the valley current limit (see
 Current sense). LIMIT is unsigned in 0.1 A, and EN at 0 turns the limit off.
@@ -612,11 +613,13 @@ The rail state machine runs in the fault manager.
      - disabled
      - 0
      - SOFTSTART once every enabled line and the replica has passed or failed
-       its first attempt
+       its first attempt, at most 7 edges after the ring of the last first
+       attempt falls. STATUS.CAL_DONE sets one edge before that entry and
+       IRQ_STATUS.CAL_DONE at the entry edge.
    * - SOFTSTART
      - held off until the output is met, then enabled
      - rises by SS_STEP each microsecond tick up to VBOOT
-     - REGULATE when the code reaches VBOOT
+     - REGULATE at the edge after the cycle in which the code reaches VBOOT
    * - REGULATE
      - enabled
      - slews by SLEW_STEP each tick towards VID_TARGET
@@ -635,12 +638,18 @@ The rail state machine runs in the fault manager.
      - 0
      - OFF on ``CTRL.FAULT_CLEAR``
 
+``dac_ref_code_o`` takes the code of a new state one edge after the state, so
+at a protection response it is 0 from edge F+2 (see Protection).
+
 Clearing ``CTRL.RAIL_EN`` sends every state except LATCHED to OFF at once.
 Power good (``pgood_o`` and ``STATUS.PGOOD``) is high exactly while the rail is
 in REGULATE. Disabled stages have ``ps_en_o`` low and ``ps_pwm_o`` low, and a
 pulse in progress is cut at the next edge when the stages are disabled.
 
-The microsecond tick is one cycle in every TICK_DIV + 1. Every entry to
+The microsecond tick is one cycle in every TICK_DIV + 1. The divider counts
+from 0 in the first cycle out of reset and gives a tick in the cycle after it
+has reached TICK_DIV, so, counting that cycle as cycle 0, the first tick is in
+cycle TICK_DIV + 1. Every entry to
 SOFTSTART restarts the code at 0, and it becomes min(code + SS_STEP, VBOOT)
 at each tick. ``REF_STATUS.SS_DONE`` rises in the cycle the code reaches
 VBOOT and stays high until the rail leaves SOFTSTART and REGULATE. In
@@ -652,8 +661,11 @@ from the current code.
 A restart can find the output still charged. While the rail is in SOFTSTART
 the stages stay disabled, the integrator is held at 0 and the overvoltage
 check is masked, until the first error sample that is not negative or until
-the code reaches VBOOT, whichever is first. All three are then released
-together and stay released until the rail leaves SOFTSTART. The output is
+the code reaches VBOOT, whichever is first. A sample registered at edge E0
+that is not negative releases the hold at edge E0+1, and the code reaching
+VBOOT releases it at the edge at which the rail enters REGULATE. All three
+are then released together and stay released until the rail leaves
+SOFTSTART. The output is
 therefore picked up where it stands instead of being discharged or tripping
 overvoltage.
 
