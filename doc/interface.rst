@@ -1044,7 +1044,14 @@ has held for DWELL_US microsecond ticks, n is above MIN_PHASES and boost is
 low, and one phase is added when I > ADD_THRESHOLD x n. A shed marks the
 highest-index phase in IN, and an add clears the mark of the lowest-index
 marked phase whose PHASE_EN bit is set. The mark changes at the edge after the
-decision. A decision is taken only in a cycle in which every phase has
+decision. A decision in cycle t compares the total of cycle t-1 against the
+thresholds of cycle t-2 scaled by the n of that cycle, and is taken only if n
+has not changed since, so it comes up to two cycles after its conditions first
+hold. A phase that leaves or enters rotation at edge e changes n at that edge
+and therefore counts as settled from cycle e+2. A tick counts towards the
+dwell only if the shed comparison holds, with every phase settled, in the
+tick's cycle, and the dwell restarts at 0 after any other cycle and after a
+shed. A decision is taken only in a cycle in which every phase has
 settled, that is, it is in IN and wanted, or it is in RECAL or OUT, not wanted
 and not returning, so one add or shed runs at a time. Boost, a cleared
 SHED_DWELL.EN or the rail not running clears every mark at the next edge, so
@@ -1501,6 +1508,12 @@ aborted, and its result stands. In any other rail state an add strobe aborts
 nothing, so a startup attempt and an attempt started with the rail off always
 finish.
 
+A take-out request waits until its attempt starts. The ring is enabled at the
+third edge after the cycle in which the attempt starts, or at the fourth when
+the trim must first return to 32. An add strobe up to the cycle in which the
+attempt starts cancels the waiting request, and a later one meets the running
+attempt.
+
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1830,7 +1843,8 @@ Requests that meet
    * - An add strobe and the result of the phase's attempt
      - The result stands and the attempt is not aborted.
    * - An add strobe and a waiting take-out recalibration
-     - The recalibration is cancelled.
+     - The recalibration is cancelled, also in the cycle in which its attempt
+       would start.
    * - VID_TARGET write during a slew
      - The slew continues from the current code to the new target.
    * - TEL_PEAK_CLR and a new sample
