@@ -1169,7 +1169,12 @@ lines in parallel. An attempt is:
 
 #. Ring enable and health check. The ring is enabled with the trim at 32,
    that is ``dl_ring_en_o`` is registered high at an edge R with the trim
-   already at 32. The ring is given 31 cycles to start. The health count is
+   already at 32. An attempt on the replica while it tracks stops the
+   tracking, sets the trim to 32 and enables the ring again. R is then the
+   third edge after the cycle in which the attempt starts when the replica's
+   trim is already 32, and the ring keeps running. Otherwise R is the fourth
+   edge, and the ring is stopped for the cycle before it. The ring is given
+   31 cycles to start. The health count is
    then the difference of the synchronized ring values registered at edges
    R+31 and R+287, 256 core cycles independent of the windows. Over those
    cycles the count must change at least once every STALL_LIMIT cycles and
@@ -1207,8 +1212,8 @@ detection:
      - Detected when
    * - 1
      - ring stopped
-     - no Gray change for STALL_LIMIT cycles while enabled, or a count below
-       the minimum
+     - no Gray change for more than STALL_LIMIT cycles while enabled, or a
+       count below the minimum
    * - 2
      - ring runaway
      - a count above the maximum, or a step over two in one cycle
@@ -1248,8 +1253,9 @@ rule is known before the answer comes:
   too, so a stopped or runaway ring at startup uses up its retries within
   50 µs.
 * A failure in any other rail state has its retry held, and its attempt
-  starts at the second window start after the answer. A window start in the
-  cycle of the answer does not count. A held retry therefore starts more than
+  starts at the second window start after the answer. The answer comes one
+  cycle after its cause is raised, and a window start in the cycle of the
+  answer does not count. A held retry therefore starts more than
   one window and at most two windows (4,160 to 8,320 cycles) after its
   answer, and the three retries of a line span at least three windows (about
   31 µs).
@@ -1327,7 +1333,9 @@ with its retry count.
      - When
    * - Startup
      - The rail is in CALIBRATE and the line (an enabled phase, or the
-       replica) has not yet been started since the rail left OFF.
+       replica) has not yet been started since the rail left OFF. An attempt
+       that is running when the rail leaves OFF counts as the line's first
+       attempt.
    * - Software
      - CAL_CTRL is written with START set (see Software calibration).
    * - Take-out
@@ -1354,7 +1362,9 @@ Timing mode
 
 Every phase starts in coarse-only mode. After an attempt on its line passes,
 the phase enters fine mode at the first edge that follows a cycle in which
-its line is ready and the phase is not busy. A phase out of rotation
+its line is ready and the phase is not busy. A pass counts from the cycle in
+which CAL_TABLE shows it, so an idle phase whose line is ready enters fine
+mode 6 or 7 edges after its attempt's ring falls. A phase out of rotation
 therefore changes at once, and a switching phase at the pulse-done after the
 pass. It returns to coarse-only mode at its first failed attempt, at give-up,
 and at its second bad pulse in a row. Only a passing attempt restores fine
@@ -1434,8 +1444,10 @@ queued. If they agree and both are more than TRACK_THRESHOLD from the target
 on the same side, the replica code steps by one towards the target (a count
 above the target raises the code) and the same one-LSB delta is queued for
 every phase whose last attempt passed and that is in fine mode, in rotation
-or not, whether it was shed or its PHASE_EN bit cleared. The first window
-after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
+or not, whether it was shed or its PHASE_EN bit cleared. A step changes the
+replica's trim in the gap that follows the second window of its pair. The
+first window after a step has no partner at its code. A drift past
+DRIFT_BOUND, or a code
 on a rail, raises replica drift.
 
 The phases follow the replica's code. A replica pass moves tracking to its
@@ -1448,7 +1460,9 @@ to the same phases as a tracking step. For example, a replica that passes at
 code, because the phases calibrate in the same startup.
 
 A tracking failure (a measurement glitch or replica drift) writes the
-replica's CAL_TABLE entry with its cause, which clears PASSED. Tracking
+replica's CAL_TABLE entry with its cause, which clears PASSED. It is raised,
+and the replica's ring stopped, in the gap that follows the window that shows
+it. Tracking
 needs PASSED, so the replica stops tracking at its failure and resumes only
 after its next passing attempt. While the failure waits for its answer and
 while its retry is held, the replica measures nothing, queues no delta and
@@ -1564,7 +1578,9 @@ does a tracking failure of the replica. An aborted attempt writes nothing.
      - The cause of the last finished attempt, 0 for a pass.
    * - RETRIES
      - The retries started since the last start of another kind, 0 to 3. A
-       tracking failure of the replica also sets it to 0.
+       retry is counted at the edge after the cycle in which its attempt
+       starts, the edge at which CAL_STATUS.BUSY rises. A tracking failure of
+       the replica also sets it to 0.
    * - PASSED
      - The last finished attempt passed.
    * - GAVE_UP
