@@ -1144,7 +1144,9 @@ S+C+4 is:
 
 Early wins when both hold. A missing or early verdict is a bad pulse. A pulse
 cut because the stages were disabled gets no verdict. The pulse-done strobe
-never waits for the line. ``dl_tap_o`` changes only at fine-mode starts. A phase is busy from edge S to the edge that registers its
+never waits for the line. ``dl_tap_o`` changes only at fine-mode starts. A
+start strobe in a cycle in which the stages are disabled starts no pulse but
+still sets ``dl_tap_o`` to its k. A phase is busy from edge S to the edge that registers its
 pulse-done.
 
 Calibration
@@ -1650,8 +1652,9 @@ over-temperature, which clears when a sample falls below LIMIT minus
 HYSTERESIS. LIMIT and HYSTERESIS are unsigned.
 
 Telemetry holds the filtered per-phase and total currents and their peaks,
-the latest Vin sample and the temperature and its peak. TEL_PEAK_CLR sets
-every peak to the current value.
+the latest Vin sample and the temperature and its peak. TEL_TOTAL.PEAK takes
+a new total one edge after CURRENT, at v+14. TEL_PEAK_CLR sets every peak to
+the current value.
 
 Fault manager
 -------------
@@ -1664,8 +1667,9 @@ timestamp, the source (0 line, 1 phase, 2 rail), its index, the cause, the
 action taken (0 logged, 1 retry, 2 coarse-only, 3 tracking freeze, 4 latch,
 5 shutdown, 6 hiccup) and a repeat count. LOG_TIME and LOG_ENTRY show the
 oldest entry, and writing LOG_POP removes it. When the log is full a new entry
-is dropped, LOG_STATUS.DROPPED counts it (saturating at 255) and
-IRQ_STATUS.LOG_DROP sets, so the first cause survives. Every entry sets
+is dropped, LOG_STATUS.DROPPED counts it (saturating at 255) at the edge at
+which it would have been written and IRQ_STATUS.LOG_DROP sets one edge later,
+so the first cause survives. Every entry sets
 IRQ_STATUS.FAULT.
 
 Every line, every phase and each rail cause 9 to 14 has one waiting slot.
