@@ -251,9 +251,11 @@ clipped at 0 or at 2^24 - 1.
 A loop is held in these cases:
 
 * loop 2 + *d* while domain *d* is stale,
-* loops 0 and 1 while ``stale`` is set for any domain.
+* loops 0 and 1 while ``stale`` is set for any domain unmasked in cycle *T*.
 
-The outputs of held loops still join the minimum. A domain that goes stale
+The outputs of held loops still join the minimum. A domain masked in cycle
+*T* takes no part in that pass, so its loop does not write its integrator. A
+domain that goes stale
 during a pass, or whose telemetry returns during one, counts from the next
 pass.
 

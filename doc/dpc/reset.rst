@@ -70,7 +70,9 @@ while the block is disabled.
 If the write that sets CTRL.ENABLE ends at edge n, the units see the enable in
 cycle n and leave their reset state at edge n+1. If the write that clears it
 ends at edge n, the units see 0 in cycle n and are back in their reset state
-in cycle n+1. A request that a unit raised in cycle n still reaches the log.
+in cycle n+1. A power-meter or limiter request raised in cycle n still
+reaches the log. A sense or droop request reaches it only if its domain is
+active in the cycle in which the request is valid.
 The interrupt follows CTRL.ENABLE in the same cycle (see the section
 "Registers", the interrupt).
 
