@@ -586,6 +586,7 @@ SOFTSTART, 3 REGULATE, 4 FAULT_OFF, 5 HICCUP_WAIT and 6 LATCHED. The C header
 
 STATUS.BOOST and STATUS.BOOST_ARMED show the voltage loop's boost and arming
 state as registered at edge E0+1 of each sample (see Voltage loop, Boost).
+IRQ_STATUS.PGOOD_RISE and PGOOD_FALL set one edge after ``pgood_o`` changes.
 BOOST_ARMED is 1 after reset, because boost is armed from reset, and it
 changes in every rail state. ILIM_CFG sets the valley current limit (see
 Current sense). LIMIT is unsigned in 0.1 A, and EN at 0 turns the limit off.
@@ -612,11 +613,13 @@ The rail state machine runs in the fault manager.
      - disabled
      - 0
      - SOFTSTART once every enabled line and the replica has passed or failed
-       its first attempt
+       its first attempt, at most 7 edges after the ring of the last first
+       attempt falls. STATUS.CAL_DONE sets one edge before that entry and
+       IRQ_STATUS.CAL_DONE at the entry edge.
    * - SOFTSTART
      - held off until the output is met, then enabled
      - rises by SS_STEP each microsecond tick up to VBOOT
-     - REGULATE when the code reaches VBOOT
+     - REGULATE at the edge after the cycle in which the code reaches VBOOT
    * - REGULATE
      - enabled
      - slews by SLEW_STEP each tick towards VID_TARGET
@@ -635,12 +638,18 @@ The rail state machine runs in the fault manager.
      - 0
      - OFF on ``CTRL.FAULT_CLEAR``
 
+``dac_ref_code_o`` takes the code of a new state one edge after the state, so
+at a protection response it is 0 from edge F+2 (see Protection).
+
 Clearing ``CTRL.RAIL_EN`` sends every state except LATCHED to OFF at once.
 Power good (``pgood_o`` and ``STATUS.PGOOD``) is high exactly while the rail is
 in REGULATE. Disabled stages have ``ps_en_o`` low and ``ps_pwm_o`` low, and a
 pulse in progress is cut at the next edge when the stages are disabled.
 
-The microsecond tick is one cycle in every TICK_DIV + 1. Every entry to
+The microsecond tick is one cycle in every TICK_DIV + 1. The divider counts
+from 0 in the first cycle out of reset and gives a tick in the cycle after it
+has reached TICK_DIV, so, counting that cycle as cycle 0, the first tick is in
+cycle TICK_DIV + 1. Every entry to
 SOFTSTART restarts the code at 0, and it becomes min(code + SS_STEP, VBOOT)
 at each tick. ``REF_STATUS.SS_DONE`` rises in the cycle the code reaches
 VBOOT and stays high until the rail leaves SOFTSTART and REGULATE. In
@@ -652,8 +661,11 @@ from the current code.
 A restart can find the output still charged. While the rail is in SOFTSTART
 the stages stay disabled, the integrator is held at 0 and the overvoltage
 check is masked, until the first error sample that is not negative or until
-the code reaches VBOOT, whichever is first. All three are then released
-together and stay released until the rail leaves SOFTSTART. The output is
+the code reaches VBOOT, whichever is first. A sample registered at edge E0
+that is not negative releases the hold at edge E0+1, and the code reaching
+VBOOT releases it at the edge at which the rail enters REGULATE. All three
+are then released together and stay released until the rail leaves
+SOFTSTART. The output is
 therefore picked up where it stands instead of being discharged or tripping
 overvoltage.
 
@@ -828,7 +840,8 @@ and shed). A phase is *pickable* in cycle n when:
   nor over its valley limit in cycle n-1;
 * it has no pulse in progress and was not picked in cycle n-1;
 * a pulse started at edge n+2 would start no earlier than
-  max(MIN_OFF, 4) cycles after the edge that registered its last pulse-done.
+  max(MIN_OFF, 4) cycles, with MIN_OFF of cycle n-1, after the edge that
+  registered its last pulse-done.
 
 The request in cycle n is the pending flag or a trigger registered at edge n.
 The pending flag is cleared in any cycle in which the rail is not running.
@@ -1031,7 +1044,14 @@ has held for DWELL_US microsecond ticks, n is above MIN_PHASES and boost is
 low, and one phase is added when I > ADD_THRESHOLD x n. A shed marks the
 highest-index phase in IN, and an add clears the mark of the lowest-index
 marked phase whose PHASE_EN bit is set. The mark changes at the edge after the
-decision. A decision is taken only in a cycle in which every phase has
+decision. A decision in cycle t compares the total of cycle t-1 against the
+thresholds of cycle t-2 scaled by the n of that cycle, and is taken only if n
+has not changed since, so it comes up to two cycles after its conditions first
+hold. A phase that leaves or enters rotation at edge e changes n at that edge
+and therefore counts as settled from cycle e+2. A tick counts towards the
+dwell only if the shed comparison holds, with every phase settled, in the
+tick's cycle, and the dwell restarts at 0 after any other cycle and after a
+shed. A decision is taken only in a cycle in which every phase has
 settled, that is, it is in IN and wanted, or it is in RECAL or OUT, not wanted
 and not returning, so one add or shed runs at a time. Boost, a cleared
 SHED_DWELL.EN or the rail not running clears every mark at the next edge, so
@@ -1124,7 +1144,9 @@ S+C+4 is:
 
 Early wins when both hold. A missing or early verdict is a bad pulse. A pulse
 cut because the stages were disabled gets no verdict. The pulse-done strobe
-never waits for the line. ``dl_tap_o`` changes only at fine-mode starts. A phase is busy from edge S to the edge that registers its
+never waits for the line. ``dl_tap_o`` changes only at fine-mode starts. A
+start strobe in a cycle in which the stages are disabled starts no pulse but
+still sets ``dl_tap_o`` to its k. A phase is busy from edge S to the edge that registers its
 pulse-done.
 
 Calibration
@@ -1149,7 +1171,12 @@ lines in parallel. An attempt is:
 
 #. Ring enable and health check. The ring is enabled with the trim at 32,
    that is ``dl_ring_en_o`` is registered high at an edge R with the trim
-   already at 32. The ring is given 31 cycles to start. The health count is
+   already at 32. An attempt on the replica while it tracks stops the
+   tracking, sets the trim to 32 and enables the ring again. R is then the
+   third edge after the cycle in which the attempt starts when the replica's
+   trim is already 32, and the ring keeps running. Otherwise R is the fourth
+   edge, and the ring is stopped for the cycle before it. The ring is given
+   31 cycles to start. The health count is
    then the difference of the synchronized ring values registered at edges
    R+31 and R+287, 256 core cycles independent of the windows. Over those
    cycles the count must change at least once every STALL_LIMIT cycles and
@@ -1187,8 +1214,8 @@ detection:
      - Detected when
    * - 1
      - ring stopped
-     - no Gray change for STALL_LIMIT cycles while enabled, or a count below
-       the minimum
+     - no Gray change for more than STALL_LIMIT cycles while enabled, or a
+       count below the minimum
    * - 2
      - ring runaway
      - a count above the maximum, or a step over two in one cycle
@@ -1228,8 +1255,9 @@ rule is known before the answer comes:
   too, so a stopped or runaway ring at startup uses up its retries within
   50 µs.
 * A failure in any other rail state has its retry held, and its attempt
-  starts at the second window start after the answer. A window start in the
-  cycle of the answer does not count. A held retry therefore starts more than
+  starts at the second window start after the answer. The answer comes one
+  cycle after its cause is raised, and a window start in the cycle of the
+  answer does not count. A held retry therefore starts more than
   one window and at most two windows (4,160 to 8,320 cycles) after its
   answer, and the three retries of a line span at least three windows (about
   31 µs).
@@ -1307,7 +1335,9 @@ with its retry count.
      - When
    * - Startup
      - The rail is in CALIBRATE and the line (an enabled phase, or the
-       replica) has not yet been started since the rail left OFF.
+       replica) has not yet been started since the rail left OFF. An attempt
+       that is running when the rail leaves OFF counts as the line's first
+       attempt.
    * - Software
      - CAL_CTRL is written with START set (see Software calibration).
    * - Take-out
@@ -1334,7 +1364,9 @@ Timing mode
 
 Every phase starts in coarse-only mode. After an attempt on its line passes,
 the phase enters fine mode at the first edge that follows a cycle in which
-its line is ready and the phase is not busy. A phase out of rotation
+its line is ready and the phase is not busy. A pass counts from the cycle in
+which CAL_TABLE shows it, so an idle phase whose line is ready enters fine
+mode 6 or 7 edges after its attempt's ring falls. A phase out of rotation
 therefore changes at once, and a switching phase at the pulse-done after the
 pass. It returns to coarse-only mode at its first failed attempt, at give-up,
 and at its second bad pulse in a row. Only a passing attempt restores fine
@@ -1414,8 +1446,10 @@ queued. If they agree and both are more than TRACK_THRESHOLD from the target
 on the same side, the replica code steps by one towards the target (a count
 above the target raises the code) and the same one-LSB delta is queued for
 every phase whose last attempt passed and that is in fine mode, in rotation
-or not, whether it was shed or its PHASE_EN bit cleared. The first window
-after a step has no partner at its code. A drift past DRIFT_BOUND, or a code
+or not, whether it was shed or its PHASE_EN bit cleared. A step changes the
+replica's trim in the gap that follows the second window of its pair. The
+first window after a step has no partner at its code. A drift past
+DRIFT_BOUND, or a code
 on a rail, raises replica drift.
 
 The phases follow the replica's code. A replica pass moves tracking to its
@@ -1428,7 +1462,9 @@ to the same phases as a tracking step. For example, a replica that passes at
 code, because the phases calibrate in the same startup.
 
 A tracking failure (a measurement glitch or replica drift) writes the
-replica's CAL_TABLE entry with its cause, which clears PASSED. Tracking
+replica's CAL_TABLE entry with its cause, which clears PASSED. It is raised,
+and the replica's ring stopped, in the gap that follows the window that shows
+it. Tracking
 needs PASSED, so the replica stops tracking at its failure and resumes only
 after its next passing attempt. While the failure waits for its answer and
 while its retry is held, the replica measures nothing, queues no delta and
@@ -1488,6 +1524,12 @@ aborted, and its result stands. In any other rail state an add strobe aborts
 nothing, so a startup attempt and an attempt started with the rail off always
 finish.
 
+A take-out request waits until its attempt starts. The ring is enabled at the
+third edge after the cycle in which the attempt starts, or at the fourth when
+the trim must first return to 32. An add strobe up to the cycle in which the
+attempt starts cancels the waiting request, and a later one meets the running
+attempt.
+
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1538,7 +1580,9 @@ does a tracking failure of the replica. An aborted attempt writes nothing.
      - The cause of the last finished attempt, 0 for a pass.
    * - RETRIES
      - The retries started since the last start of another kind, 0 to 3. A
-       tracking failure of the replica also sets it to 0.
+       retry is counted at the edge after the cycle in which its attempt
+       starts, the edge at which CAL_STATUS.BUSY rises. A tracking failure of
+       the replica also sets it to 0.
    * - PASSED
      - The last finished attempt passed.
    * - GAVE_UP
@@ -1568,7 +1612,8 @@ inactive phase. The balance correction, in fine LSBs, is clamp(S(p) >>> 12,
 plus or minus CLAMP). A phase above the average therefore gets a negative
 correction. For a set accepted in cycle v, the overcurrent flags of phase p
 register at edge v+4+p, the total overcurrent at v+12, the total at v+13 and
-the balance correction of phase p at v+21+p.
+the balance correction of phase p at v+21+p. A CLAMP applied in cycle a
+limits every phase's correction from edge a+2.
 
 A phase is over its valley limit when ILIM_CFG.EN is 1 and its corrected
 sample I(p), signed, is greater than ILIM_CFG.LIMIT. The valley flag of phase
@@ -1599,15 +1644,17 @@ slows the soft-start.
 A phase is over current while its corrected sample exceeds OC_PHASE_CFG.LIMIT,
 which makes it not pickable from the next cycle. After max(COUNT, 1)
 consecutive sets over the limit the configured response is taken. Every phase
-over its limit counts as one condition, logged with the lowest such phase as
-its index. The sum of all eight corrected samples is checked the same way
+over its limit counts as one condition, and its entry's index is the lowest
+phase whose count has reached max(COUNT, 1) in the cycle the condition rises.
+The sum of all eight corrected samples is checked the same way
 against OC_TOTAL_CFG. A temperature sample above OT_CFG.LIMIT raises
 over-temperature, which clears when a sample falls below LIMIT minus
 HYSTERESIS. LIMIT and HYSTERESIS are unsigned.
 
 Telemetry holds the filtered per-phase and total currents and their peaks,
-the latest Vin sample and the temperature and its peak. TEL_PEAK_CLR sets
-every peak to the current value.
+the latest Vin sample and the temperature and its peak. TEL_TOTAL.PEAK takes
+a new total one edge after CURRENT, at v+14. TEL_PEAK_CLR sets every peak to
+the current value.
 
 Fault manager
 -------------
@@ -1620,8 +1667,9 @@ timestamp, the source (0 line, 1 phase, 2 rail), its index, the cause, the
 action taken (0 logged, 1 retry, 2 coarse-only, 3 tracking freeze, 4 latch,
 5 shutdown, 6 hiccup) and a repeat count. LOG_TIME and LOG_ENTRY show the
 oldest entry, and writing LOG_POP removes it. When the log is full a new entry
-is dropped, LOG_STATUS.DROPPED counts it (saturating at 255) and
-IRQ_STATUS.LOG_DROP sets, so the first cause survives. Every entry sets
+is dropped, LOG_STATUS.DROPPED counts it (saturating at 255) at the edge at
+which it would have been written and IRQ_STATUS.LOG_DROP sets one edge later,
+so the first cause survives. Every entry sets
 IRQ_STATUS.FAULT.
 
 Every line, every phase and each rail cause 9 to 14 has one waiting slot.
@@ -1714,8 +1762,8 @@ only writes the entry and changes nothing.
 
 A protection cause is logged once per response, with source rail, the action
 taken and repeat count 1. Its index is 0, except for per-phase overcurrent,
-whose index is the lowest phase with its overcurrent flag high in the cycle
-the condition rises. The hiccup-limit entry has index 0 and action latch
+whose index is the lowest phase whose count has reached max(COUNT, 1) in the
+cycle the condition rises. The hiccup-limit entry has index 0 and action latch
 (4).
 
 A condition counts in a cycle when its flag is high and the rail is in
@@ -1815,7 +1863,8 @@ Requests that meet
    * - An add strobe and the result of the phase's attempt
      - The result stands and the attempt is not aborted.
    * - An add strobe and a waiting take-out recalibration
-     - The recalibration is cancelled.
+     - The recalibration is cancelled, also in the cycle in which its attempt
+       would start.
    * - VID_TARGET write during a slew
      - The slew continues from the current code to the new target.
    * - TEL_PEAK_CLR and a new sample
