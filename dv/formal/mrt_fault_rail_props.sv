@@ -28,6 +28,7 @@ module mrt_fault_rail_props
 
   rail_state_e                                  state;
   logic                                         stages_enable;
+  logic                                         cal_done;
   logic        [ FaultCountW-1:0]               restarts;
   logic        [NumRailSlots-1:0]               rail_raise;
   cause_e      [NumRailSlots-1:0]               rail_cause;
@@ -60,6 +61,7 @@ module mrt_fault_rail_props
       .ss_restart_o      (),
       .pgood_o           (),
       .hiccup_count_o    (restarts),
+      .cal_done_o        (cal_done),
       .fault_state_next_o(),
       .rail_raise_o      (rail_raise),
       .rail_cause_o      (rail_cause),
@@ -158,6 +160,8 @@ module mrt_fault_rail_props
   logic                   obs_counted_q;
   logic [FaultCountW-1:0] obs_restarts_q;
   logic [FaultCountW-1:0] obs_max_q;
+  logic                   obs_cal_done_q;
+  logic                   obs_calibrate_q;
 
   always_ff @(posedge clk_i) begin
     held_max_q <= limit_cfg_i.hiccup_max;
@@ -170,6 +174,8 @@ module mrt_fault_rail_props
       obs_counted_q   <= 1'b0;
       obs_restarts_q  <= '0;
       obs_max_q       <= '0;
+      obs_cal_done_q  <= 1'b0;
+      obs_calibrate_q <= 1'b0;
     end else begin
       obs_off_short_q <= (state == RAIL_FAULT_OFF) && (off_ticks_q < limit_cfg_i.hiccup_wait_us);
       obs_spent_q <= restart_raised && rail_en_i && (restarts >= limit_cfg_i.hiccup_max);
@@ -177,6 +183,8 @@ module mrt_fault_rail_props
                          (restarts < limit_cfg_i.hiccup_max);
       obs_restarts_q <= restarts;
       obs_max_q <= limit_cfg_i.hiccup_max;
+      obs_cal_done_q <= cal_done;
+      obs_calibrate_q <= state == RAIL_CALIBRATE;
     end
   end
 
@@ -191,6 +199,18 @@ module mrt_fault_rail_props
               (((state == RAIL_FAULT_OFF) || (state == RAIL_HICCUP_WAIT)) &&
                (restarts == obs_restarts_q + 1'b1)));
       rail_count_bound : assert ((restarts <= obs_restarts_q) || (restarts <= obs_max_q));
+    end
+  end
+
+  // Hold the end of the startup calibration from the CALIBRATE exit to OFF
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      cal_done_off : assert ((state != RAIL_OFF) || !cal_done);
+      cal_done_falls : assert (!obs_cal_done_q || cal_done || (state == RAIL_OFF));
+      cal_done_rises :
+      assert (obs_cal_done_q || !cal_done ||
+              ((state == RAIL_CALIBRATE) && (u_rail.state_d == RAIL_SOFTSTART)));
+      cal_done_at_exit : assert (!(obs_calibrate_q && (state == RAIL_SOFTSTART)) || obs_cal_done_q);
     end
   end
 

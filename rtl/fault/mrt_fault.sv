@@ -78,6 +78,7 @@ module mrt_fault
   logic                                         ss_restart;
   logic                                         pgood;
   logic        [ FaultCountW-1:0]               hiccup_count;
+  logic                                         cal_done;
   logic                                         fault_state_next;
   logic        [NumRailSlots-1:0]               rail_raise;
   cause_e      [NumRailSlots-1:0]               rail_cause;
@@ -110,6 +111,7 @@ module mrt_fault
       .ss_restart_o      (ss_restart),
       .pgood_o           (pgood),
       .hiccup_count_o    (hiccup_count),
+      .cal_done_o        (cal_done),
       .fault_state_next_o(fault_state_next),
       .rail_raise_o      (rail_raise),
       .rail_cause_o      (rail_cause),
@@ -210,6 +212,7 @@ module mrt_fault
   assign fault_status_o.drop         = log_drop;
   assign fault_status_o.alert        = alert_q;
   assign fault_status_o.hiccup_count = hiccup_count;
+  assign fault_status_o.cal_done     = cal_done;
 
   // Leave the fields that the fault manager does not read
   logic unused_inputs;

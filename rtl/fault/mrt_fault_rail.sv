@@ -28,6 +28,7 @@ module mrt_fault_rail
     output logic                                         ss_restart_o,
     output logic                                         pgood_o,
     output logic        [ FaultCountW-1:0]               hiccup_count_o,
+    output logic                                         cal_done_o,
     output logic                                         fault_state_next_o,
     output logic        [NumRailSlots-1:0]               rail_raise_o,
     output cause_e      [NumRailSlots-1:0]               rail_cause_o,
@@ -75,6 +76,7 @@ module mrt_fault_rail
   logic                          stages_q;
   logic                          ss_restart_q;
   logic                          pgood_q;
+  logic                          cal_done_q;
   logic        [        UsW-1:0] timer_q;
   logic        [        UsW-1:0] timer_d;
   logic                          timer_en;
@@ -244,9 +246,19 @@ module mrt_fault_rail
   logic state_change;
   logic softstart_entry;
   logic restart_entry;
+  logic calibrate_exit;
   assign state_change = state_d != state_q;
   assign softstart_entry = state_change && (state_d == RAIL_SOFTSTART);
   assign restart_entry = state_change && ((state_d == RAIL_FAULT_OFF) || (state_d == RAIL_HICCUP_WAIT));
+  assign calibrate_exit = (state_q == RAIL_CALIBRATE) && (state_d == RAIL_SOFTSTART);
+
+  // Hold the end of the startup calibration until the rail next enters OFF
+  // The restarts from FAULT_OFF and HICCUP_WAIT skip CALIBRATE, so the flag
+  // stays set through them.
+  logic cal_done_en;
+  logic cal_done_d;
+  assign cal_done_en = calibrate_exit || (state_d == RAIL_OFF);
+  assign cal_done_d  = calibrate_exit;
 
   // Remember which shutdown conditions must clear
   always_comb begin
@@ -316,6 +328,7 @@ module mrt_fault_rail
       stages_q        <= 1'b0;
       ss_restart_q    <= 1'b0;
       pgood_q         <= 1'b0;
+      cal_done_q      <= 1'b0;
       condition_q     <= '0;
       timer_q         <= '0;
       restart_count_q <= '0;
@@ -328,6 +341,9 @@ module mrt_fault_rail
       ss_restart_q  <= softstart_entry;
       pgood_q       <= state_d == RAIL_REGULATE;
       condition_q   <= condition;
+      if (cal_done_en) begin
+        cal_done_q <= cal_done_d;
+      end
       if (timer_en) begin
         timer_q <= timer_d;
       end
@@ -348,6 +364,7 @@ module mrt_fault_rail
   assign ss_restart_o = ss_restart_q;
   assign pgood_o = pgood_q;
   assign hiccup_count_o = restart_count_q;
+  assign cal_done_o = cal_done_q || calibrate_exit;
   assign fault_state_next_o = (state_d == RAIL_FAULT_OFF) || (state_d == RAIL_HICCUP_WAIT) ||
                               (state_d == RAIL_LATCHED);
 

@@ -376,6 +376,7 @@ package mrt_pkg;
     logic                   drop;
     logic                   alert;
     logic [FaultCountW-1:0] hiccup_count;
+    logic                   cal_done;
   } fault_status_t;
 
   // Current sense to on-time

@@ -350,20 +350,20 @@ module mrt_regs
 
   // Interrupts
   mrt_regs_irq u_irq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .regs_status_write_i(regs_write[REG_IRQ_STATUS]),
-      .regs_enable_write_i(regs_write[REG_IRQ_ENABLE]),
-      .apb_regs_wdata_i   (apb_regs_wdata),
-      .apb_regs_lanes_i   (apb_regs_lanes),
-      .fault_regs_logged_i(fault_status_i.logged),
-      .fault_regs_pgood_i (fault_ctrl_i.pgood),
-      .commit_regs_done_i (commit_done),
-      .cal_regs_all_done_i(cal_status_i.all_done),
-      .fault_regs_drop_i  (fault_status_i.drop),
-      .irq_status_o       (irq_status),
-      .irq_enable_o       (irq_enable),
-      .irq_o              (irq_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .regs_status_write_i  (regs_write[REG_IRQ_STATUS]),
+      .regs_enable_write_i  (regs_write[REG_IRQ_ENABLE]),
+      .apb_regs_wdata_i     (apb_regs_wdata),
+      .apb_regs_lanes_i     (apb_regs_lanes),
+      .fault_regs_logged_i  (fault_status_i.logged),
+      .fault_regs_pgood_i   (fault_ctrl_i.pgood),
+      .commit_regs_done_i   (commit_done),
+      .fault_regs_cal_done_i(fault_status_i.cal_done),
+      .fault_regs_drop_i    (fault_status_i.drop),
+      .irq_status_o         (irq_status),
+      .irq_enable_o         (irq_enable),
+      .irq_o                (irq_o)
   );
 
   // Read side

@@ -17,7 +17,7 @@ module mrt_regs_irq
     input logic fault_regs_logged_i,
     input logic fault_regs_pgood_i,
     input logic commit_regs_done_i,
-    input logic cal_regs_all_done_i,
+    input logic fault_regs_cal_done_i,
     input logic fault_regs_drop_i,
 
     // Register contents and interrupt
@@ -44,7 +44,7 @@ module mrt_regs_irq
       irq_cal_done_q <= 1'b0;
     end else begin
       irq_pgood_q    <= fault_regs_pgood_i;
-      irq_cal_done_q <= cal_regs_all_done_i;
+      irq_cal_done_q <= fault_regs_cal_done_i;
     end
   end
 
@@ -55,7 +55,7 @@ module mrt_regs_irq
     irq_event.pgood_rise  = fault_regs_pgood_i & ~irq_pgood_q;
     irq_event.pgood_fall  = ~fault_regs_pgood_i & irq_pgood_q;
     irq_event.commit_done = commit_regs_done_i;
-    irq_event.cal_done    = cal_regs_all_done_i & ~irq_cal_done_q;
+    irq_event.cal_done    = fault_regs_cal_done_i & ~irq_cal_done_q;
     irq_event.log_drop    = fault_regs_drop_i;
   end
 

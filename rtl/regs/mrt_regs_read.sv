@@ -62,7 +62,7 @@ module mrt_regs_read
     status_word.commit_pending = |commit_pending_i;
     status_word.boost          = vloop_seq_i.boost;
     status_word.alert          = fault_status_i.alert;
-    status_word.cal_done       = cal_status_i.all_done;
+    status_word.cal_done       = fault_status_i.cal_done;
     status_word.hiccup_count   = fault_status_i.hiccup_count;
     status_word.boost_armed    = vloop_seq_i.boost_armed;
 
@@ -234,6 +234,7 @@ module mrt_regs_read
       ontime_out_i.bad_missing,
       ontime_out_i.bad_early,
       ontime_out_i.eop_level,
+      cal_status_i.all_done,
       fault_ctrl_i.stages_enable,
       fault_ctrl_i.integ_hold,
       fault_ctrl_i.ov_mask,
