@@ -214,11 +214,22 @@ module mrt_seq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q) !stages_past |-> (ps_en_i == '0))
   else $error("stage enabled while the stages were disabled");
 
-  // Allow a timing commit only between requests
+  // Allow a timing commit only between requests or with no phase in IN
+  logic none_in;
+
+  always_comb begin
+    none_in = 1'b1;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (seq_out_i.takeout[p] == TAKEOUT_IN) begin
+        none_in = 1'b0;
+      end
+    end
+  end
+
   a_timing_safe :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_q)
-      (timing_safe_i && rail_on) |-> (!request && !starting))
-  else $error("timing safe point with a request or a start");
+      (timing_safe_i && rail_on) |-> ((!request || none_in) && !starting))
+  else $error("timing safe point with a start, or with a request and a phase in IN");
 
   // Keep every phase inactive while the rail is not running
   a_active_running :

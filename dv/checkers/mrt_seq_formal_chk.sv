@@ -13,6 +13,7 @@ module mrt_seq_formal_chk
     input cal_ready_t                  cal_ready_i,
     input fault_ctrl_t                 fault_ctrl_i,
     input isense_out_t                 isense_out_i,
+    input logic                        timing_safe_i,
     input seq_out_t                    seq_out_i,
     input logic        [NumPhases-1:0] ps_en_i,
     input logic        [NumPhases-1:0] wanted_i
@@ -21,8 +22,10 @@ module mrt_seq_formal_chk
 
   typedef logic [NumPhases-1:0] phase_mask_t;
 
+  logic                        rail_on;
   logic                        rail_running;
   logic                        request;
+  logic                        none_in;
   phase_mask_t                 busy;
   phase_mask_t                 start;
   phase_mask_t                 in_rotation;
@@ -36,9 +39,9 @@ module mrt_seq_formal_chk
   phase_mask_t                 model_add_q;
   phase_mask_t                 model_stage_q;
 
-  assign rail_running = ((fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
-                         (fault_ctrl_i.rail_state == RAIL_REGULATE)) &&
-                        fault_ctrl_i.stages_enable;
+  assign rail_on = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+                   (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign rail_running = rail_on && fault_ctrl_i.stages_enable;
   assign request = seq_out_i.pending || vloop_seq_i.trigger;
   assign busy = ontime_out_i.busy;
   assign start = seq_out_i.start;
@@ -49,6 +52,15 @@ module mrt_seq_formal_chk
                        (seq_out_i.takeout[p] == TAKEOUT_DRAIN);
       out_of_rotation[p] = (seq_out_i.takeout[p] == TAKEOUT_OUT) ||
                            (seq_out_i.takeout[p] == TAKEOUT_RECAL);
+    end
+  end
+
+  always_comb begin
+    none_in = 1'b1;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (seq_out_i.takeout[p] == TAKEOUT_IN) begin
+        none_in = 1'b0;
+      end
     end
   end
 
@@ -148,6 +160,20 @@ module mrt_seq_formal_chk
   pending_flag :
   assert property (seq_out_i.pending == model_pending_q)
   else $error("pending flag %b, model expects %b", seq_out_i.pending, model_pending_q);
+
+  // Check the timing safe point
+  safe_no_start :
+  assert property (timing_safe_i && rail_on |-> start == '0)
+  else $error("timing safe point with a start strobe");
+
+  safe_held :
+  assert property (timing_safe_i && rail_on && request |->
+                   none_in ##1 (none_in && (start == '0)) ##1 (start == '0))
+  else $error("timing safe point with a held request while a phase could start");
+
+  safe_empty :
+  assert property (none_in ##1 none_in |-> $past(timing_safe_i))
+  else $error("no timing safe point although no phase was in IN for two cycles");
 
   // Check the take-out states and the stage enables
   takeout_state :

@@ -36,6 +36,8 @@ module mrt_phase_seq_props
   phase_mask_t                    start;
   phase_mask_t                    in_rotation;
   phase_mask_t                    out_of_rotation;
+  logic                           rail_on;
+  logic                           none_in;
 
   // Pick model
   phase_mask_t                    model_pickable;
@@ -63,6 +65,10 @@ module mrt_phase_seq_props
   phase_mask_t                    obs_in_wanted_q;
   phase_mask_t                    obs_boost_started_q;
   phase_mask_t                    boost_started;
+  logic                           obs_none_in_q;
+  logic                           obs_safe_q;
+  logic                           obs_safe_held_q;
+  logic                           obs_safe_held_q2;
 
   mrt_phase_seq #(
       .ENABLE_SHEDDING(Shedding)
@@ -89,9 +95,9 @@ module mrt_phase_seq_props
     assign wanted = timing_cfg_i.phase_en;
   end
 
-  assign rail_running = ((fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
-                         (fault_ctrl_i.rail_state == RAIL_REGULATE)) &&
-                        fault_ctrl_i.stages_enable;
+  assign rail_on = (fault_ctrl_i.rail_state == RAIL_SOFTSTART) ||
+                   (fault_ctrl_i.rail_state == RAIL_REGULATE);
+  assign rail_running = rail_on && fault_ctrl_i.stages_enable;
   assign busy = ontime_out_i.busy;
   assign done = ontime_out_i.done;
   assign start = seq_out.start;
@@ -102,6 +108,15 @@ module mrt_phase_seq_props
                        (seq_out.takeout[p] == TAKEOUT_DRAIN);
       out_of_rotation[p] = (seq_out.takeout[p] == TAKEOUT_OUT) ||
                            (seq_out.takeout[p] == TAKEOUT_RECAL);
+    end
+  end
+
+  always_comb begin
+    none_in = 1'b1;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (seq_out.takeout[p] == TAKEOUT_IN) begin
+        none_in = 1'b0;
+      end
     end
   end
 
@@ -184,6 +199,10 @@ module mrt_phase_seq_props
       obs_drain_wanted_q  <= '0;
       obs_in_wanted_q     <= '0;
       obs_boost_started_q <= '0;
+      obs_none_in_q       <= 1'b0;
+      obs_safe_q          <= 1'b0;
+      obs_safe_held_q     <= 1'b0;
+      obs_safe_held_q2    <= 1'b0;
     end else begin
       obs_busy_q          <= busy;
       obs_start_q         <= start;
@@ -194,6 +213,10 @@ module mrt_phase_seq_props
       obs_pending_q       <= seq_out.pending && rail_running;
       obs_served_q        <= (seq_out.pending || vloop_seq_i.trigger) && (model_pickable != '0);
       obs_boost_started_q <= boost_started;
+      obs_none_in_q       <= none_in;
+      obs_safe_q          <= timing_safe;
+      obs_safe_held_q     <= timing_safe && rail_on && (seq_out.pending || vloop_seq_i.trigger);
+      obs_safe_held_q2    <= obs_safe_held_q;
       for (int p = 0; p < NumPhases; p++) begin
         obs_drain_wanted_q[p] <= (seq_out.takeout[p] == TAKEOUT_DRAIN) && wanted[p];
         obs_in_wanted_q[p]    <= (seq_out.takeout[p] == TAKEOUT_IN) && wanted[p];
@@ -217,6 +240,20 @@ module mrt_phase_seq_props
       boost_once :
       assert (!obs_boost_q || ((start & obs_boost_started_q) == '0) ||
               (obs_request_q && ((start & (start - 1'b1)) == '0)));
+    end
+  end
+
+  // Check the timing safe point
+  // A safe cycle that finds a request must leave no phase able to start in it
+  // or in the next cycle, whatever the commit writes to the live settings.
+  always_comb begin
+    if (rst_ni) begin
+      safe_no_start : assert (!(timing_safe && rail_on) || (start == '0));
+      safe_held_in : assert (!(timing_safe && rail_on && (seq_out.pending || vloop_seq_i.trigger)) ||
+                             none_in);
+      safe_held_next : assert (!obs_safe_held_q || ((start == '0) && none_in));
+      safe_held_after : assert (!obs_safe_held_q2 || (start == '0));
+      safe_empty : assert (!(obs_none_in_q && none_in) || obs_safe_q);
     end
   end
 
@@ -295,6 +332,16 @@ module mrt_phase_seq_props
   always_comb begin
     if (rst_ni) begin
       reach_merged_served : assert (!(reach_merged_q && !obs_boost_q && (start != '0)));
+    end
+  end
+`endif
+
+`ifdef MRT_SEQ_SAFE_REACH
+  // Show a timing safe point while a request is held with no phase in IN:
+  // the task expects the assertion to fail
+  always_comb begin
+    if (rst_ni) begin
+      reach_safe_held : assert (!(timing_safe && rail_running && seq_out.pending));
     end
   end
 `endif

@@ -290,8 +290,16 @@ module mrt_phase_seq
     end
   end
 
-  // Allow a timing commit between requests
-  assign timing_safe_o          = !rail_on || (!pending_q && !vloop_seq_i.trigger && !(|start_q));
+  // Allow a timing commit between requests, or while no phase can take a start
+  // A request held with no phase in IN would otherwise block the PHASE_EN write
+  // that brings phases back. No phase is in IN now or at the next edge, so the
+  // first pick after the commit sees only the new settings.
+  logic between_requests;
+  logic rotation_empty;
+  assign between_requests       = !pending_q && !vloop_seq_i.trigger && !(|start_q);
+  assign rotation_empty         = !(|takeout_in) && !(|in_next);
+
+  assign timing_safe_o          = !rail_on || between_requests || rotation_empty;
 
   // Drive the outputs
   // The stage enables share the active flops, because a phase is active only
