@@ -230,8 +230,9 @@ pending, and ``IRQ_STATUS.COMMIT_DONE`` sets when the last one applies.
        REGULATE
    * - Timing
      - TSW, PULSE_CFG, PHASE_EN, INS_OFFSET_LO, INS_OFFSET_HI
-     - a cycle with no pending trigger, no trigger and no start, or the rail
-       not in SOFTSTART or REGULATE
+     - a cycle with no pending trigger, no trigger and no start, a cycle in
+       which no phase is in take-out state IN and none enters IN at the next
+       edge, or the rail not in SOFTSTART or REGULATE
    * - Current sense
      - ISNS_CAL[0..7], SHARE_CFG
      - a cycle with ``isns_valid_i`` high and no set in flight, or no active
@@ -277,14 +278,15 @@ to clear, WO write-only (reads 0). Addresses are byte offsets.
      - RAIL_STATE (2:0), PGOOD (3), COMMIT_PENDING (4), BOOST (5), ALERT (6),
        CAL_DONE (7), HICCUP_COUNT (11:8), BOOST_ARMED (12)
      - 0, BOOST_ARMED 1
-     -
+     - CAL_DONE is 1 from the end of the startup calibration until the rail
+       next enters OFF
    * - 0x00C
      - IRQ_STATUS
      - W1C
      - FAULT (0), PGOOD_RISE (1), PGOOD_FALL (2), COMMIT_DONE (3),
        CAL_DONE (4), LOG_DROP (5)
      - 0
-     -
+     - CAL_DONE sets once for each startup calibration
    * - 0x010
      - IRQ_ENABLE
      - RW
@@ -1520,7 +1522,15 @@ calibration and read its results with this sequence:
 #. Read CAL_TABLE of each line.
 
 STATUS.CAL_DONE shows instead that the startup calibration of the rail has
-ended, which releases soft-start.
+ended, which releases soft-start. The startup calibration is the stay in
+CALIBRATE, and it ends in the cycle before the rail enters SOFTSTART from
+CALIBRATE. CAL_DONE is 1 from that cycle until the rail next enters OFF, so
+it stays 1 through SOFTSTART, REGULATE, FAULT_OFF, HICCUP_WAIT and LATCHED.
+It is 0 in OFF and in CALIBRATE before that cycle. A restart from FAULT_OFF
+or HICCUP_WAIT goes straight to SOFTSTART and runs no startup calibration,
+and later PHASE_EN changes and software calibrations leave CAL_DONE alone.
+IRQ_STATUS.CAL_DONE sets at the edge after CAL_DONE rises, once for each
+startup calibration.
 
 Each finished attempt writes its line's CAL_TABLE and CAL_COUNT entry, and so
 does a tracking failure of the replica. An aborted attempt writes nothing.
