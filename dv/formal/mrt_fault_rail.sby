@@ -2,8 +2,9 @@
 #
 # step   each step against the rules with the limits free to change: FAULT_OFF
 #        held for WAIT_US ticks, a restart response at MAX latches, one below
-#        MAX counts once, and the count rises only up to MAX, with a lemma, by
-#        k-induction at depth 2 (unbounded)
+#        MAX counts once, the count rises only up to MAX, and CAL_DONE is held
+#        from the CALIBRATE exit to the next OFF, with a lemma, by k-induction
+#        at depth 2 (unbounded)
 # bound  with MAX held, at most MAX off periods between clears, with lemmas,
 #        by k-induction at depth 2 (unbounded)
 # reach  a shutdown restart followed by the latch at MAX 1, found by a bounded
