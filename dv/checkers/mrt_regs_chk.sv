@@ -20,6 +20,13 @@ module mrt_regs_chk
     input shadow_group_t commit_pending_i,
     input shadow_group_t commit_apply_i,
 
+    // Unit status, of which the checker reads only a few fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fault_ctrl_t   fault_ctrl_i,
+    input fault_status_t fault_status_i,
+    input seq_out_t      seq_out_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Interrupt and commands
     input reg_irq_t irq_status_i,
     input reg_irq_t irq_enable_i,
@@ -30,6 +37,9 @@ module mrt_regs_chk
   logic chk_active_q;
   logic apb_access;
   shadow_group_t chk_applied_q;
+  logic chk_cal_done_q;
+  logic chk_cal_event_q;
+  logic chk_none_in;
   logic unused_levels;
 
   assign apb_access = apb_psel_i & apb_penable_i;
@@ -51,6 +61,27 @@ module mrt_regs_chk
       chk_applied_q <= '0;
     end else begin
       chk_applied_q <= chk_applied_q | commit_apply_i;
+    end
+  end
+
+  // Follow the end of the startup calibration and its event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_cal_done_q  <= 1'b0;
+      chk_cal_event_q <= 1'b0;
+    end else begin
+      chk_cal_done_q  <= fault_status_i.cal_done;
+      chk_cal_event_q <= fault_status_i.cal_done && !chk_cal_done_q;
+    end
+  end
+
+  // Find a cycle with no phase in IN
+  always_comb begin
+    chk_none_in = 1'b1;
+    for (int p = 0; p < NumPhases; p++) begin
+      if (seq_out_i.takeout[p] == TAKEOUT_IN) begin
+        chk_none_in = 1'b0;
+      end
     end
   end
 
@@ -111,9 +142,39 @@ module mrt_regs_chk
   assert property (commit_pending_i.limits && !commit_write_i |=> !commit_pending_i.limits)
   else $error("limits group not applied in the next cycle");
 
+  // With no phase in IN for two cycles the first of them is a safe point
+  a_timing_commit_no_start :
+  assert property (commit_pending_i.timing && !commit_write_i && chk_none_in ##1 chk_none_in
+                   |-> !commit_pending_i.timing)
+  else $error("timing group still pending although no phase could take a start");
+
   a_commit_done_event :
   assert property ($fell(|commit_pending_i) |-> irq_status_i.commit_done)
   else $error("COMMIT_DONE not set when the last group applied");
+
+  // End of the startup calibration
+  a_cal_done_falls_at_off :
+  assert property ($fell(fault_status_i.cal_done) |-> fault_ctrl_i.rail_state == RAIL_OFF)
+  else $error("CAL_DONE fell outside the entry to OFF");
+
+  a_cal_done_rises_at_exit :
+  assert property ($rose(fault_status_i.cal_done) |->
+                   fault_ctrl_i.rail_state == RAIL_CALIBRATE ##1
+                   fault_ctrl_i.rail_state == RAIL_SOFTSTART)
+  else $error("CAL_DONE rose outside the edge before the SOFTSTART entry");
+
+  a_cal_done_before_softstart :
+  assert property (fault_ctrl_i.rail_state == RAIL_CALIBRATE && !fault_status_i.cal_done |=>
+                   fault_ctrl_i.rail_state != RAIL_SOFTSTART)
+  else $error("rail left CALIBRATE without CAL_DONE");
+
+  a_cal_done_event_once :
+  assert property ($rose(irq_status_i.cal_done) |-> chk_cal_event_q)
+  else $error("IRQ_STATUS.CAL_DONE set without a rise of CAL_DONE");
+
+  a_cal_done_event :
+  assert property (chk_cal_event_q |-> irq_status_i.cal_done)
+  else $error("rise of CAL_DONE gave no IRQ_STATUS.CAL_DONE");
 
   // Interrupt line follows the enabled status bits
   a_irq_line :
