@@ -74,12 +74,7 @@ Bench::Bench(const SimOptions& options, std::unique_ptr<Dut> dut)
   if (!dut_) throw std::runtime_error("bench needs a design to drive");
 
   // Lines and their faults
-  DelayLineParams line_params;
-  line_params.spread = options.spread;
-  line_params.mismatch = options.mismatch;
-  line_params.tc = options.tc;
-  line_params.ins_min_ps = options.ins_min_ps;
-  line_params.ins_max_ps = options.ins_max_ps;
+  const DelayLineParams line_params = delay_line_params(options);
   for (int index = 0; index < kNumLines; ++index) {
     lines_.emplace_back(new DelayLine(index, options.seed, line_params));
   }

@@ -403,13 +403,7 @@ int scenario_replica(Session& session) {
       const double temp = bench.temperature_at(inject);
       const int code = replica_code_at(inject);
       const double count = model.ring_count(code, temp);
-      DelayLineParams params;
-      params.spread = options.spread;
-      params.mismatch = options.mismatch;
-      params.tc = options.tc;
-      params.ins_min_ps = options.ins_min_ps;
-      params.ins_max_ps = options.ins_max_ps;
-      const double old_count = DelayLine(kReplicaLine, options.seed, params).ring_count(code, temp);
+      const double old_count = DelayLine(kReplicaLine, options.seed, delay_line_params(options)).ring_count(code, temp);
       const double step = std::fabs(count - old_count);
       causes[0] = count < cal.min_count   ? kCauseRingStopped
                   : count > cal.max_count ? kCauseRunaway

@@ -89,7 +89,7 @@ void print_header(Session& session, const std::string& command) {
   out << "line  process  insertion   ideal trim at " << temp << " C\n";
   for (int line = 0; line < kNumLines; ++line) {
     const DelayLine& model = session.bench().line(line);
-    out << format("%-8s %6.3f  %6.1f ps   %2d\n", line_name(line).c_str(), model.process_factor(), model.insertion_ps(),
+    out << format("%-8s %6.3f  %6.1f ps   %2d\n", line_name(line).c_str(), model.process_factor(), model.insertion_ps(temp),
                   model.ideal_trim(temp));
   }
   for (const auto& fault : options.faults) out << "inject " << fault.text << "\n";

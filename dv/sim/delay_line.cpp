@@ -18,18 +18,42 @@ uint64_t round_ps(double value) { return static_cast<uint64_t>(std::llround(valu
 
 }  // namespace
 
+DelayLineParams delay_line_params(const SimOptions& options) {
+  DelayLineParams params;
+  params.spread = options.spread;
+  params.mismatch = options.mismatch;
+  params.tc = options.tc;
+  params.insertion_ps = options.insertion_ps;
+  params.insertion_drawn = options.insertion_drawn;
+  params.ins_min_ps = options.ins_min_ps;
+  params.ins_max_ps = options.ins_max_ps;
+  return params;
+}
+
+double characterized_insertion_ps(const DelayLineParams& params) {
+  return params.insertion_drawn ? 0.5 * (params.ins_min_ps + params.ins_max_ps) : params.insertion_ps;
+}
+
 DelayLine::DelayLine(int index, uint64_t seed, const DelayLineParams& params)
-    : index_(index), tc_(params.tc) {
+    : index_(index),
+      nominal_insertion_ps_(params.insertion_ps),
+      insertion_drawn_(params.insertion_drawn),
+      tc_(params.tc) {
   Random random(Random::mix(seed ^ kLineSeedSalt) + static_cast<uint64_t>(index));
 
-  // Draw process, insertion and per-tap mismatch
+  // Draw process, the fixed insertion and per-tap mismatch. The fixed draw is
+  // taken even when unused so that a seed gives the same taps in both modes.
   process_factor_ = random.uniform(1.0 - params.spread, 1.0 + params.spread);
-  insertion_ps_ = random.uniform(params.ins_min_ps, params.ins_max_ps);
+  drawn_insertion_ps_ = random.uniform(params.ins_min_ps, params.ins_max_ps);
   for (int tap = 0; tap < kTaps; ++tap) {
     double sigma_units = random.gaussian();
     sigma_units = std::clamp(sigma_units, -kMismatchClip, kMismatchClip);
     tap_factor_[tap] = 1.0 + params.mismatch * sigma_units;
   }
+
+  // Draw the insertion mismatch
+  const double sigma_units = std::clamp(random.gaussian(), -kMismatchClip, kMismatchClip);
+  insertion_mismatch_ = 1.0 + params.mismatch * sigma_units;
 
   // Geometric trim law
   for (int code = 0; code < kTrimCodes; ++code) code_factor_[code] = std::pow(kTrimStep, code - kTrimMid);
@@ -72,8 +96,13 @@ double DelayLine::taps_ps(int taps, int trim, double temp_c) const {
   return prefix_[trim][taps] * temp_factor(temp_c);
 }
 
+double DelayLine::insertion_ps(double temp_c) const {
+  if (insertion_drawn_) return drawn_insertion_ps_;
+  return nominal_insertion_ps_ * process_factor_ * insertion_mismatch_ * temp_factor(temp_c);
+}
+
 double DelayLine::eop_delay_ps(int taps, int trim, double temp_c) const {
-  return insertion_ps_ + taps_ps(taps, trim, temp_c);
+  return insertion_ps(temp_c) + taps_ps(taps, trim, temp_c);
 }
 
 double DelayLine::pass_ps(int trim, double temp_c) const { return taps_ps(kTaps, trim, temp_c); }

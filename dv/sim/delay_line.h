@@ -38,9 +38,19 @@ struct DelayLineParams {
   double spread = 0.35;
   double mismatch = 0.03;
   double tc = 0.001;
+  double insertion_ps = kNominalInsertionPs;
+
+  // Insertion drawn per line in [ins_min_ps, ins_max_ps], the same at every
+  // corner and temperature
+  bool insertion_drawn = false;
   double ins_min_ps = 300.0;
   double ins_max_ps = 800.0;
 };
+
+DelayLineParams delay_line_params(const SimOptions& options);
+
+// Insertion delay that the configuration takes as known for every line
+double characterized_insertion_ps(const DelayLineParams& params);
 
 // Static characteristics of one line: process, mismatch, trim law
 class DelayLine {
@@ -49,7 +59,8 @@ class DelayLine {
 
   int index() const { return index_; }
   double process_factor() const { return process_factor_; }
-  double insertion_ps() const { return insertion_ps_; }
+  double insertion_ps(double temp_c = kReferenceTempC) const;
+  double insertion_mismatch() const { return insertion_mismatch_; }
   double tap_factor(int tap) const { return tap_factor_[tap]; }
 
   // Make one code short (non-monotonic trim law)
@@ -74,7 +85,10 @@ class DelayLine {
  private:
   int index_;
   double process_factor_;
-  double insertion_ps_;
+  double nominal_insertion_ps_;
+  double insertion_mismatch_ = 1.0;
+  double drawn_insertion_ps_ = 0.0;
+  bool insertion_drawn_;
   double tc_;
   std::array<double, kTaps> tap_factor_{};
   std::array<double, kTrimCodes> code_factor_{};

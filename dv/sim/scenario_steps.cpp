@@ -46,7 +46,7 @@ void print_scenario_header(Session& session, const std::string& command, const s
   for (int line = 0; line < kNumLines; ++line) {
     const DelayLine& model = session.bench().line(line);
     out << format("%-8s %6.3f  %6.1f ps   %2d\n", line_name(line).c_str(), model.process_factor(),
-                  model.insertion_ps(), model.ideal_trim(temp));
+                  model.insertion_ps(temp), model.ideal_trim(temp));
   }
   for (const auto& fault : options.faults) out << "inject " << fault.text << "\n";
   for (const auto& delay : options.line_delays) {

@@ -173,11 +173,46 @@ void check_delay_line(Report& report) {
   ideal.mismatch = 0.0;
   DelayLine nominal(0, 1, ideal);
   if (std::fabs(nominal.pass_ps(kTrimMid, 25.0) - 2500.0) > 1e-9) misses.push_back("nominal pass is not 2500 ps");
+  if (std::fabs(nominal.insertion_ps(25.0) - kNominalInsertionPs) > 1e-9) misses.push_back("nominal insertion is not 625 ps");
   for (int tap = 0; tap < kTaps; ++tap) {
-    const double expected = nominal.insertion_ps() + tap * kNominalTapPs;
+    const double expected = kNominalInsertionPs + tap * kNominalTapPs;
     if (std::fabs(nominal.eop_delay_ps(tap, kTrimMid, 25.0) - expected) > 1e-9) {
       misses.push_back(format("nominal tap %d delay wrong", tap));
     }
+  }
+
+  // Insertion follows process, mismatch and temperature like the taps
+  DelayLineParams spread_params;
+  for (int index = 0; index < kNumLines; ++index) {
+    DelayLine drawn(index, 5, spread_params);
+    const double mismatch = drawn.insertion_mismatch();
+    const double expected = kNominalInsertionPs * drawn.process_factor() * mismatch * (1.0 + spread_params.tc * 80.0);
+    if (std::fabs(drawn.insertion_ps(105.0) - expected) > 1e-9) {
+      misses.push_back(format("line %d insertion at 105 C is %.3f ps, law gives %.3f", index, drawn.insertion_ps(105.0), expected));
+    }
+    if (std::fabs(mismatch - 1.0) > 3.0 * spread_params.mismatch + 1e-12) {
+      misses.push_back(format("line %d insertion mismatch %.4f beyond three sigma", index, mismatch));
+    }
+    drawn.set_process_factor(1.2);
+    if (std::fabs(drawn.insertion_ps(25.0) - kNominalInsertionPs * 1.2 * mismatch) > 1e-9) {
+      misses.push_back(format("line %d insertion does not follow a new process factor", index));
+    }
+  }
+
+  // Fixed per-line draw stays inside its range at every corner and temperature
+  DelayLineParams fixed_params;
+  fixed_params.insertion_drawn = true;
+  fixed_params.ins_min_ps = 700.0;
+  fixed_params.ins_max_ps = 800.0;
+  DelayLine fixed(2, 5, fixed_params);
+  const DelayLine same_taps(2, 5, spread_params);
+  if (fixed.insertion_ps(25.0) < 700.0 || fixed.insertion_ps(25.0) > 800.0 ||
+      fixed.insertion_ps(105.0) != fixed.insertion_ps(-40.0)) {
+    misses.push_back("fixed insertion draw is outside its range or moves with temperature");
+  }
+  if (fixed.pass_ps(kTrimMid, 25.0) != same_taps.pass_ps(kTrimMid, 25.0)) misses.push_back("a seed gives other taps with a fixed insertion");
+  if (characterized_insertion_ps(fixed_params) != 750.0 || characterized_insertion_ps(spread_params) != kNominalInsertionPs) {
+    misses.push_back("characterized insertion is not the nominal value or the middle of the fixed range");
   }
   const uint64_t nominal_count = ring_count(nominal, kTrimMid, 25.0, {}, kWindowPs);
   if (nominal_count < 2047 || nominal_count > 2049) {

@@ -152,11 +152,19 @@ std::vector<Setting> Session::settings(bool sharing_off) const {
   list.push_back({"TSW", "PERIOD", period});
   list.push_back({"PHASE_EN", "MASK", phase_mask()});
 
-  // Insertion offsets from the lines' characterized launch-to-output delay
+  // Insertion offsets from the characterized delay, or from each line's own
+  const double characterized_ps = characterized_insertion_ps(delay_line_params(options_));
   for (int phase = 0; phase < kNumPhases && options_.ins_offset_auto; ++phase) {
-    const long offset = std::lround(bench_->line(phase).insertion_ps() / kFineLsbPs);
+    const double insertion_ps =
+        options_.ins_offset_per_line ? bench_->line(phase).insertion_ps(kReferenceTempC) : characterized_ps;
+    const long offset = std::lround(insertion_ps / kFineLsbPs);
     const std::string reg = phase < 4 ? "INS_OFFSET_LO" : "INS_OFFSET_HI";
     list.push_back({reg, "P" + std::to_string(phase), static_cast<uint32_t>(std::clamp(offset, 0L, static_cast<long>(kInsOffsetMax)))});
+  }
+  if (options_.ins_offset_auto && !options_.quiet) {
+    report_.out() << (options_.ins_offset_per_line ? std::string("INS_OFFSET from each line's insertion delay at 25 C\n")
+                                                   : format("INS_OFFSET from the characterized insertion delay, %.2f ps\n",
+                                                            characterized_ps));
   }
   if (sharing_off) list.push_back({"SHARE_CFG", "GAIN", 0});
   for (const auto& setting : user_settings_) list.push_back(setting);

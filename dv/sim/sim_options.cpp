@@ -206,13 +206,14 @@ std::string usage_text() {
       "  --load A[:B] --at T --slew A_PER_NS --temp C[:C] --ramp-at T --over T --until T\n"
       "  --phase-out N@T1:T2 (drift: PHASE_EN bit N cleared at T1, set again at T2)\n"
       "  --vcd FILE --rail-csv FILE --pulse-csv FILE --quiet --rand-init SEED --inject FAULT (repeatable)\n"
-      "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset +verilator+...\n"
+      "  --set REG.FIELD=VALUE (repeatable) --no-ins-offset --ins-offset-per-line +verilator+...\n"
       "  --write T:REG.FIELD=VALUE (repeatable) --boundary COUNT[:COUNT]\n"
       "  --line-delay N=FACTOR[@T] (repeatable, N 0 to 7 or replica) --need-retry-in-pulse\n"
       "  --event WHEN:REG.FIELD=VALUE[,...][,commit] or WHEN:LOAD=A (recover, repeatable)\n"
       "plant and samplers:\n"
       "  --inductance H --resistance OHM --rmis F --capacitance F --esr OHM\n"
       "  --adc-noise LSB --isns-gain G[,G..] --isns-offset A[,A..] --tc PER_C --temp-start T\n"
+      "  --insertion PS --ins-min PS --ins-max PS\n"
       "  --ins-min PS --ins-max PS --load-knee F\n"
       "limits:\n"
       "  --share-limit PCT --latency --latency-limit CYCLES --no-regulation\n"
@@ -257,10 +258,14 @@ SimOptions parse_options(int argc, char** argv) {
       options.mismatch = parse_number(need_value(flag), flag);
     } else if (flag == "--tc") {
       options.tc = parse_number(need_value(flag), flag);
+    } else if (flag == "--insertion") {
+      options.insertion_ps = parse_number(need_value(flag), flag);
     } else if (flag == "--ins-min") {
       options.ins_min_ps = parse_number(need_value(flag), flag);
+      options.insertion_drawn = true;
     } else if (flag == "--ins-max") {
       options.ins_max_ps = parse_number(need_value(flag), flag);
+      options.insertion_drawn = true;
     } else if (flag == "--seed") {
       options.seed = parse_unsigned(need_value(flag), flag);
     } else if (flag == "--inductance") {
@@ -339,6 +344,8 @@ SimOptions parse_options(int argc, char** argv) {
       options.line_delays.push_back(parse_line_delay(need_value(flag)));
     } else if (flag == "--no-ins-offset") {
       options.ins_offset_auto = false;
+    } else if (flag == "--ins-offset-per-line") {
+      options.ins_offset_per_line = true;
     } else if (flag == "--no-regulation") {
       options.no_regulation = true;
     } else if (flag == "--need-retry-in-pulse") {
@@ -378,6 +385,10 @@ SimOptions parse_options(int argc, char** argv) {
   }
   if (options.spread < 0.0 || options.spread >= 1.0) throw std::runtime_error("--spread must be in [0, 1)");
   if (options.ins_min_ps > options.ins_max_ps) throw std::runtime_error("--ins-min exceeds --ins-max");
+  if (options.insertion_ps < 0.0) throw std::runtime_error("--insertion must not be negative");
+  if (options.ins_offset_per_line && !options.ins_offset_auto) {
+    throw std::runtime_error("--ins-offset-per-line and --no-ins-offset exclude each other");
+  }
   return options;
 }
 

@@ -52,6 +52,11 @@ struct TimedSetting {
   FieldSetting setting;
 };
 
+// Characterized insertion delay of a line at the typical corner and 25 C.
+// At the fast corner of 35 % spread it still brings tap 15's end of pulse
+// after the clock edge that follows the launch edge.
+constexpr double kNominalInsertionPs = 625.0;
+
 struct SimOptions {
   std::string command;
   std::vector<std::string> arguments;
@@ -66,6 +71,8 @@ struct SimOptions {
   double spread = 0.35;
   double mismatch = 0.03;
   double tc = 0.001;
+  double insertion_ps = kNominalInsertionPs;
+  bool insertion_drawn = false;
   double ins_min_ps = 300.0;
   double ins_max_ps = 800.0;
   uint64_t seed = 1;
@@ -119,6 +126,10 @@ struct SimOptions {
   std::vector<std::string> events;
   std::vector<std::string> plusargs;
   bool ins_offset_auto = true;
+
+  // INS_OFFSET from each line's own insertion delay at 25 C instead of the
+  // characterized value
+  bool ins_offset_per_line = false;
 
   // A run whose rail must never reach REGULATE
   bool no_regulation = false;
