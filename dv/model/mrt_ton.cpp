@@ -8,23 +8,15 @@
 
 namespace mrt {
 
-uint64_t reciprocal(uint32_t vin_avg) {
-  const uint64_t divisor = std::max(vin_avg, kVinFloor);
-  return (uint64_t{1} << kReciprocalShift) / divisor;
-}
-
 int base_ton(uint32_t ref_code, uint32_t tsw, uint32_t vin_avg, uint32_t min_on) {
-  const uint64_t product = uint64_t{ref_code} * uint64_t{tsw} * reciprocal(vin_avg);
-  const uint64_t rounded = (product + (uint64_t{1} << (kTonShift - 1))) >> kTonShift;
+  const uint64_t divisor = uint64_t{16} * std::max(vin_avg, kVinFloor);
+  const uint64_t rounded = (uint64_t{ref_code} * uint64_t{tsw} + divisor / 2) / divisor;
   const int64_t floor = int64_t{min_on} * kFinePerCycle;
   return static_cast<int>(std::clamp<int64_t>(static_cast<int64_t>(rounded), floor, kTonMax));
 }
 
 double base_ton_ideal(uint32_t ref_code, uint32_t tsw, uint32_t vin_avg) {
-  const double vref = ref_code * kRefLsbVolts;
-  const double vin = std::max(vin_avg, kVinFloor) * kVinLsbVolts;
-  const double period_ps = tsw / static_cast<double>(1 << kTswFraction) * kCyclePs;
-  return vref / vin * period_ps / kFineLsbPicoseconds;
+  return static_cast<double>(ref_code) * static_cast<double>(tsw) / (16.0 * std::max(vin_avg, kVinFloor));
 }
 
 bool base_ton_meets_formula(int base, uint32_t ref_code, uint32_t tsw, uint32_t vin_avg, uint32_t min_on,

@@ -13,17 +13,14 @@ constexpr int kTonMax = 8191;
 constexpr int kCoarseMax = 511;
 constexpr uint32_t kVinFloor = 1024;
 constexpr uint32_t kVinAvgReset = 3000;
-constexpr int kReciprocalShift = 33;
-constexpr int kTonShift = 37;
 constexpr double kCyclePs = 2500.0;
 constexpr double kFineLsbPicoseconds = kCyclePs / kFinePerCycle;
 constexpr double kRefLsbVolts = 0.5e-3;
 constexpr double kVinLsbVolts = 4e-3;
 constexpr int kTswFraction = 5;
 
-// Reciprocal truncation allowed on top of half an LSB of rounding
-constexpr double kTruncationLsb = 0.001;
-constexpr double kFormulaToleranceLsb = 0.5 + kTruncationLsb;
+// BASE_TON is the rounded formula, so it is never further than this from it
+constexpr double kFormulaToleranceLsb = 0.5;
 
 // Cycles before a start in which BASE_TON inputs may have been taken
 constexpr int kBaseTonWindow = 48;
@@ -37,13 +34,13 @@ constexpr int kMinOffFloor = 4;
 // A MIN_ON of 0 acts as 1
 constexpr uint32_t kMinOnFloor = 1;
 
-// Q = floor(2^33 / max(V, 1024))
-uint64_t reciprocal(uint32_t vin_avg);
-
-// BASE_TON as the shift-and-round of R x TSW x Q, clamped
+// BASE_TON as R x TSW / (16 x max(V, 1024)) rounded half up in exact
+// integer arithmetic, clamped
 int base_ton(uint32_t ref_code, uint32_t tsw, uint32_t vin_avg, uint32_t min_on);
 
-// Vref / Vin x Tsw in fine LSBs, in double precision and physical units
+// R x TSW / (16 x max(V, 1024)) in double precision, which is Vref / Vin x Tsw
+// in fine LSBs. A tie of the exact quotient is exactly representable, so it
+// lands exactly half an LSB from both neighbours.
 double base_ton_ideal(uint32_t ref_code, uint32_t tsw, uint32_t vin_avg);
 
 // True when BASE_TON meets the formula, or sits on a clamp the formula passes

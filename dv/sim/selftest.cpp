@@ -327,18 +327,35 @@ void check_samplers(Report& report) {
 void check_base_ton(Report& report) {
   std::vector<std::string> misses;
   double worst = 0.0;
-  for (uint32_t reference : {1000u, 1600u, 2200u, 3040u}) {
-    for (uint32_t tsw : {8533u, 21333u, 42667u}) {
-      for (uint32_t vin : {2500u, 3000u, 3500u}) {
+
+  // Every result within half an LSB of the double formula
+  for (uint32_t reference : {1000u, 1600u, 2200u, 3026u, 3040u, 3082u}) {
+    for (uint32_t tsw : {8533u, 21333u, 39347u, 42667u, 64766u}) {
+      for (uint32_t vin : {2500u, 2666u, 3000u, 3500u}) {
         const double exact = static_cast<double>(reference) * tsw / (16.0 * vin);
         const uint32_t base = Session::base_ton(reference, tsw, vin, 0);
         const double error = base - exact;
-        worst = std::max(worst, std::fabs(error));
-        if (exact < 8191 && std::fabs(error) > 0.501) misses.push_back(format("R %u TSW %u V %u: %u against %.3f", reference, tsw, vin, base, exact));
+        if (exact < 8191) worst = std::max(worst, std::fabs(error));
+        if (exact < 8191 && std::fabs(error) > 0.5) misses.push_back(format("R %u TSW %u V %u: %u against %.5f", reference, tsw, vin, base, exact));
       }
     }
   }
-  report.check("on-time formula", misses.empty(), format("worst %.4f fine LSB from the double formula", worst), misses);
+
+  // Just above a half LSB, a tie and the clamps
+  struct Case {
+    uint32_t reference, tsw, vin, min_on, expected;
+  };
+  const Case cases[] = {{3026, 39347, 3000, 0, 2481}, {3082, 64766, 2666, 0, 4680}, {3000, 40008, 3000, 0, 2501},
+                        {1000, 8533, 3000, 20, 320},  {4095, 65535, 1024, 8, 8191}};
+  for (const Case& item : cases) {
+    const uint32_t base = Session::base_ton(item.reference, item.tsw, item.vin, item.min_on);
+    if (base != item.expected) {
+      misses.push_back(format("R %u TSW %u V %u MIN_ON %u: %u, expected %u", item.reference, item.tsw, item.vin,
+                              item.min_on, base, item.expected));
+    }
+  }
+  report.check("on-time formula", misses.empty(),
+               format("worst %.5f fine LSB from the double formula, %zu rounding cases", worst, std::size(cases)), misses);
 }
 
 std::string snake_upper(const std::string& camel) {

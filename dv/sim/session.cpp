@@ -496,14 +496,10 @@ void Session::write_pulse_csv() {
 double Session::window_v() const { return std::min(ov_threshold_, uv_threshold_) * kAdcLsbV; }
 
 uint32_t Session::base_ton(uint32_t reference, uint32_t tsw, uint32_t vin_avg, uint32_t min_on) {
-  constexpr int kRecipBits = 33;
-  constexpr int kShift = 37;
   constexpr uint32_t kVinFloor = 1024;
   constexpr uint64_t kTonMax = 8191;
-  const uint64_t divisor = std::max(vin_avg, kVinFloor);
-  const uint64_t reciprocal = (uint64_t{1} << kRecipBits) / divisor;
-  const uint64_t product = static_cast<uint64_t>(reference) * tsw * reciprocal;
-  const uint64_t rounded = (product + (uint64_t{1} << (kShift - 1))) >> kShift;
+  const uint64_t divisor = uint64_t{16} * std::max(vin_avg, kVinFloor);
+  const uint64_t rounded = (static_cast<uint64_t>(reference) * tsw + divisor / 2) / divisor;
   return static_cast<uint32_t>(std::clamp<uint64_t>(rounded, uint64_t{min_on} * 16, kTonMax));
 }
 

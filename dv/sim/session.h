@@ -123,7 +123,7 @@ class Session {
   const ModelLink& model() const { return model_; }
   uint32_t phase_mask() const { return (1u << options_.phases) - 1u; }
 
-  // BASE_TON as the specification computes it, from the same inputs
+  // BASE_TON as the rounded formula, from the same inputs
   static uint32_t base_ton(uint32_t reference, uint32_t tsw, uint32_t vin_avg, uint32_t min_on);
 
   OnTimeStats score_on_time(int phase, uint64_t from_ps, uint64_t to_ps);

@@ -27,10 +27,12 @@ void expect(bool good, const std::string& what) {
 
 // Values worked by hand from the interface specification
 void on_time_arithmetic() {
-  expect(mrt::reciprocal(3000) == 2863311, "Q = floor(2^33 / 3000) = 2863311");
-  expect(mrt::reciprocal(500) == 8388608, "Q uses the 1024 floor on Vin");
   expect(mrt::base_ton(1600, 21333, 3000, 8) == 711, "BASE_TON at 0.8 V, 600 kHz, 12 V is 711 (711.1)");
   expect(mrt::base_ton(3040, 8533, 3000, 8) == 540, "BASE_TON at 1.52 V, 1.5 MHz, 12 V is 540 (540.4)");
+  expect(mrt::base_ton(3026, 39347, 3000, 8) == 2481, "BASE_TON at 1.513 V, TSW 39347, 12 V is 2481 (2480.50046)");
+  expect(mrt::base_ton(3082, 64766, 2666, 8) == 4680, "BASE_TON at R 3082, TSW 64766, V 2666 is 4680 (4679.50141)");
+  expect(mrt::base_ton(3000, 40008, 3000, 8) == 2501, "BASE_TON rounds the tie 2500.5 up to 2501");
+  expect(mrt::base_ton(1600, 21333, 500, 8) == mrt::base_ton(1600, 21333, 1024, 8), "BASE_TON uses the 1024 floor on Vin");
   expect(mrt::base_ton(1000, 8533, 3000, 20) == 320, "BASE_TON clamps at MIN_ON x 16");
   expect(mrt::base_ton(4095, 65535, 1024, 8) == 8191, "BASE_TON clamps at 8191");
 
@@ -48,6 +50,11 @@ void on_time_arithmetic() {
   expect(mrt::base_ton_meets_formula(711, 1600, 21333, 3000, 8, &error) && error < 0.0,
          "711 is within half an LSB of 711.1");
   expect(!mrt::base_ton_meets_formula(712, 1600, 21333, 3000, 8), "712 is not");
+  expect(mrt::base_ton_meets_formula(2481, 3026, 39347, 3000, 8), "2481 is within half an LSB of 2480.50046");
+  expect(!mrt::base_ton_meets_formula(2480, 3026, 39347, 3000, 8), "2480 is not");
+  expect(mrt::base_ton_meets_formula(2500, 3000, 40008, 3000, 8) &&
+             mrt::base_ton_meets_formula(2501, 3000, 40008, 3000, 8),
+         "both neighbours of the tie 2500.5 are within half an LSB of it");
 
   const auto edges = mrt::pulse_edges(100, 44, true, 20);
   expect(edges.count_edge == 144 && edges.clear == 146 && edges.done == 148 && edges.earliest_next == 168,
