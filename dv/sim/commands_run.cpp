@@ -184,8 +184,10 @@ void on_time_check(Session& session, const std::string& name, uint64_t from_ps, 
   Report& report = session.report();
   std::vector<std::string> misses;
   double worst = 0.0;
+  double worst_beyond_gap = 0.0;
   if (print_table) {
-    report.out() << "phase trim ideal tap_ps  fine coarse  error_lsb mean [min, max]  raw_mean residual balance\n";
+    report.out() << "phase trim ideal tap_ps  fine coarse  error_lsb mean [min, max]  raw_mean residual balance  "
+                    "ins_gap beyond_gap\n";
   }
   for (int phase = 0; phase < session.enabled_phases(); ++phase) {
     const OnTimeStats stats = session.score_on_time(phase, from_ps, to_ps);
@@ -193,11 +195,13 @@ void on_time_check(Session& session, const std::string& name, uint64_t from_ps, 
     const double temp = session.bench().temperature_c();
     const double tap_ps = session.bench().line(phase).pass_ps(trim, temp) / kTaps;
     if (print_table) {
-      report.out() << format("%5d %4d %5d %6.1f %5d %6d  %+6.3f [%+6.3f, %+6.3f]  %+7.3f %+8.3f  %d..%d\n", phase, trim,
-                             session.bench().line(phase).ideal_trim(temp), tap_ps, stats.count, stats.coarse_pulses,
-                             stats.mean_error, stats.min_error, stats.max_error, stats.mean_raw_error,
-                             stats.mean_residual, stats.min_balance, stats.max_balance);
+      report.out() << format("%5d %4d %5d %6.1f %5d %6d  %+6.3f [%+6.3f, %+6.3f]  %+7.3f %+8.3f  %d..%d  %+7.3f %10.3f\n",
+                             phase, trim, session.bench().line(phase).ideal_trim(temp), tap_ps, stats.count,
+                             stats.coarse_pulses, stats.mean_error, stats.min_error, stats.max_error,
+                             stats.mean_raw_error, stats.mean_residual, stats.min_balance, stats.max_balance,
+                             stats.mean_insertion_gap, stats.worst_beyond_gap);
     }
+    worst_beyond_gap = std::max(worst_beyond_gap, stats.worst_beyond_gap);
     worst = std::max({worst, std::fabs(stats.min_error), std::fabs(stats.max_error)});
     if (stats.count < kMinScoredPulses) {
       misses.push_back(format("phase %d has %d fine pulses to score (at least %d needed), %d coarse", phase,
@@ -205,6 +209,8 @@ void on_time_check(Session& session, const std::string& name, uint64_t from_ps, 
     }
     for (const auto& miss : stats.misses) misses.push_back(miss);
   }
+  report.out() << format("worst error beyond the insertion gap (line's insertion delay less INS_OFFSET): %.3f fine LSB\n",
+                         worst_beyond_gap);
   report.check(name, misses.empty(),
                format("worst %.3f fine LSB against +/-%.0f, from %.1f us to %.1f us", worst, kOnTimeLimitLsb,
                       ps_to_us(from_ps), ps_to_us(to_ps)),

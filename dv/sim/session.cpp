@@ -526,6 +526,7 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
   double sum = 0.0;
   double raw_sum = 0.0;
   double residual_sum = 0.0;
+  double gap_sum = 0.0;
   const uint32_t vin = bench_->vin_code();
 
   for (const auto& pulse : bench_->pulses().pulses()) {
@@ -558,11 +559,14 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
     const double raw = width - formula;
     const double error = width - commanded;
     const double residual = width - (total + offset);
+    const double gap = bench_->line(phase).insertion_ps(pulse.temp_c) / kFineLsbPs - offset;
 
     ++stats.count;
     sum += error;
     raw_sum += raw;
     residual_sum += residual;
+    gap_sum += gap;
+    stats.worst_beyond_gap = std::max(stats.worst_beyond_gap, std::fabs(error - gap));
     stats.min_error = std::min(stats.min_error, error);
     stats.max_error = std::max(stats.max_error, error);
     stats.min_balance = std::min(stats.min_balance, balance);
@@ -582,6 +586,7 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
     stats.mean_error = sum / stats.count;
     stats.mean_raw_error = raw_sum / stats.count;
     stats.mean_residual = residual_sum / stats.count;
+    stats.mean_insertion_gap = gap_sum / stats.count;
   } else {
     stats.min_error = stats.max_error = 0.0;
     stats.min_balance = stats.max_balance = 0;

@@ -63,6 +63,10 @@ struct OnTimeStats {
   double mean_error = 0.0;
   double mean_raw_error = 0.0;
   double mean_residual = 0.0;
+
+  // Line's insertion delay less INS_OFFSET, and the error left after it
+  double mean_insertion_gap = 0.0;
+  double worst_beyond_gap = 0.0;
   int min_balance = 0;
   int max_balance = 0;
   int coarse_pulses = 0;
