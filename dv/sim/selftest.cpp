@@ -173,11 +173,46 @@ void check_delay_line(Report& report) {
   ideal.mismatch = 0.0;
   DelayLine nominal(0, 1, ideal);
   if (std::fabs(nominal.pass_ps(kTrimMid, 25.0) - 2500.0) > 1e-9) misses.push_back("nominal pass is not 2500 ps");
+  if (std::fabs(nominal.insertion_ps(25.0) - kNominalInsertionPs) > 1e-9) misses.push_back("nominal insertion is not 625 ps");
   for (int tap = 0; tap < kTaps; ++tap) {
-    const double expected = nominal.insertion_ps() + tap * kNominalTapPs;
+    const double expected = kNominalInsertionPs + tap * kNominalTapPs;
     if (std::fabs(nominal.eop_delay_ps(tap, kTrimMid, 25.0) - expected) > 1e-9) {
       misses.push_back(format("nominal tap %d delay wrong", tap));
     }
+  }
+
+  // Insertion follows process, mismatch and temperature like the taps
+  DelayLineParams spread_params;
+  for (int index = 0; index < kNumLines; ++index) {
+    DelayLine drawn(index, 5, spread_params);
+    const double mismatch = drawn.insertion_mismatch();
+    const double expected = kNominalInsertionPs * drawn.process_factor() * mismatch * (1.0 + spread_params.tc * 80.0);
+    if (std::fabs(drawn.insertion_ps(105.0) - expected) > 1e-9) {
+      misses.push_back(format("line %d insertion at 105 C is %.3f ps, law gives %.3f", index, drawn.insertion_ps(105.0), expected));
+    }
+    if (std::fabs(mismatch - 1.0) > 3.0 * spread_params.mismatch + 1e-12) {
+      misses.push_back(format("line %d insertion mismatch %.4f beyond three sigma", index, mismatch));
+    }
+    drawn.set_process_factor(1.2);
+    if (std::fabs(drawn.insertion_ps(25.0) - kNominalInsertionPs * 1.2 * mismatch) > 1e-9) {
+      misses.push_back(format("line %d insertion does not follow a new process factor", index));
+    }
+  }
+
+  // Fixed per-line draw stays inside its range at every corner and temperature
+  DelayLineParams fixed_params;
+  fixed_params.insertion_drawn = true;
+  fixed_params.ins_min_ps = 700.0;
+  fixed_params.ins_max_ps = 800.0;
+  DelayLine fixed(2, 5, fixed_params);
+  const DelayLine same_taps(2, 5, spread_params);
+  if (fixed.insertion_ps(25.0) < 700.0 || fixed.insertion_ps(25.0) > 800.0 ||
+      fixed.insertion_ps(105.0) != fixed.insertion_ps(-40.0)) {
+    misses.push_back("fixed insertion draw is outside its range or moves with temperature");
+  }
+  if (fixed.pass_ps(kTrimMid, 25.0) != same_taps.pass_ps(kTrimMid, 25.0)) misses.push_back("a seed gives other taps with a fixed insertion");
+  if (characterized_insertion_ps(fixed_params) != 750.0 || characterized_insertion_ps(spread_params) != kNominalInsertionPs) {
+    misses.push_back("characterized insertion is not the nominal value or the middle of the fixed range");
   }
   const uint64_t nominal_count = ring_count(nominal, kTrimMid, 25.0, {}, kWindowPs);
   if (nominal_count < 2047 || nominal_count > 2049) {
@@ -292,18 +327,35 @@ void check_samplers(Report& report) {
 void check_base_ton(Report& report) {
   std::vector<std::string> misses;
   double worst = 0.0;
-  for (uint32_t reference : {1000u, 1600u, 2200u, 3040u}) {
-    for (uint32_t tsw : {8533u, 21333u, 42667u}) {
-      for (uint32_t vin : {2500u, 3000u, 3500u}) {
+
+  // Every result within half an LSB of the double formula
+  for (uint32_t reference : {1000u, 1600u, 2200u, 3026u, 3040u, 3082u}) {
+    for (uint32_t tsw : {8533u, 21333u, 39347u, 42667u, 64766u}) {
+      for (uint32_t vin : {2500u, 2666u, 3000u, 3500u}) {
         const double exact = static_cast<double>(reference) * tsw / (16.0 * vin);
         const uint32_t base = Session::base_ton(reference, tsw, vin, 0);
         const double error = base - exact;
-        worst = std::max(worst, std::fabs(error));
-        if (exact < 8191 && std::fabs(error) > 0.501) misses.push_back(format("R %u TSW %u V %u: %u against %.3f", reference, tsw, vin, base, exact));
+        if (exact < 8191) worst = std::max(worst, std::fabs(error));
+        if (exact < 8191 && std::fabs(error) > 0.5) misses.push_back(format("R %u TSW %u V %u: %u against %.5f", reference, tsw, vin, base, exact));
       }
     }
   }
-  report.check("on-time formula", misses.empty(), format("worst %.4f fine LSB from the double formula", worst), misses);
+
+  // Just above a half LSB, a tie and the clamps
+  struct Case {
+    uint32_t reference, tsw, vin, min_on, expected;
+  };
+  const Case cases[] = {{3026, 39347, 3000, 0, 2481}, {3082, 64766, 2666, 0, 4680}, {3000, 40008, 3000, 0, 2501},
+                        {1000, 8533, 3000, 20, 320},  {4095, 65535, 1024, 8, 8191}};
+  for (const Case& item : cases) {
+    const uint32_t base = Session::base_ton(item.reference, item.tsw, item.vin, item.min_on);
+    if (base != item.expected) {
+      misses.push_back(format("R %u TSW %u V %u MIN_ON %u: %u, expected %u", item.reference, item.tsw, item.vin,
+                              item.min_on, base, item.expected));
+    }
+  }
+  report.check("on-time formula", misses.empty(),
+               format("worst %.5f fine LSB from the double formula, %zu rounding cases", worst, std::size(cases)), misses);
 }
 
 std::string snake_upper(const std::string& camel) {

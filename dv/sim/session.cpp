@@ -152,11 +152,19 @@ std::vector<Setting> Session::settings(bool sharing_off) const {
   list.push_back({"TSW", "PERIOD", period});
   list.push_back({"PHASE_EN", "MASK", phase_mask()});
 
-  // Insertion offsets from the lines' characterized launch-to-output delay
+  // Insertion offsets from the characterized delay, or from each line's own
+  const double characterized_ps = characterized_insertion_ps(delay_line_params(options_));
   for (int phase = 0; phase < kNumPhases && options_.ins_offset_auto; ++phase) {
-    const long offset = std::lround(bench_->line(phase).insertion_ps() / kFineLsbPs);
+    const double insertion_ps =
+        options_.ins_offset_per_line ? bench_->line(phase).insertion_ps(kReferenceTempC) : characterized_ps;
+    const long offset = std::lround(insertion_ps / kFineLsbPs);
     const std::string reg = phase < 4 ? "INS_OFFSET_LO" : "INS_OFFSET_HI";
     list.push_back({reg, "P" + std::to_string(phase), static_cast<uint32_t>(std::clamp(offset, 0L, static_cast<long>(kInsOffsetMax)))});
+  }
+  if (options_.ins_offset_auto && !options_.quiet) {
+    report_.out() << (options_.ins_offset_per_line ? std::string("INS_OFFSET from each line's insertion delay at 25 C\n")
+                                                   : format("INS_OFFSET from the characterized insertion delay, %.2f ps\n",
+                                                            characterized_ps));
   }
   if (sharing_off) list.push_back({"SHARE_CFG", "GAIN", 0});
   for (const auto& setting : user_settings_) list.push_back(setting);
@@ -488,14 +496,10 @@ void Session::write_pulse_csv() {
 double Session::window_v() const { return std::min(ov_threshold_, uv_threshold_) * kAdcLsbV; }
 
 uint32_t Session::base_ton(uint32_t reference, uint32_t tsw, uint32_t vin_avg, uint32_t min_on) {
-  constexpr int kRecipBits = 33;
-  constexpr int kShift = 37;
   constexpr uint32_t kVinFloor = 1024;
   constexpr uint64_t kTonMax = 8191;
-  const uint64_t divisor = std::max(vin_avg, kVinFloor);
-  const uint64_t reciprocal = (uint64_t{1} << kRecipBits) / divisor;
-  const uint64_t product = static_cast<uint64_t>(reference) * tsw * reciprocal;
-  const uint64_t rounded = (product + (uint64_t{1} << (kShift - 1))) >> kShift;
+  const uint64_t divisor = uint64_t{16} * std::max(vin_avg, kVinFloor);
+  const uint64_t rounded = (static_cast<uint64_t>(reference) * tsw + divisor / 2) / divisor;
   return static_cast<uint32_t>(std::clamp<uint64_t>(rounded, uint64_t{min_on} * 16, kTonMax));
 }
 
@@ -522,6 +526,7 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
   double sum = 0.0;
   double raw_sum = 0.0;
   double residual_sum = 0.0;
+  double gap_sum = 0.0;
   const uint32_t vin = bench_->vin_code();
 
   for (const auto& pulse : bench_->pulses().pulses()) {
@@ -554,11 +559,14 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
     const double raw = width - formula;
     const double error = width - commanded;
     const double residual = width - (total + offset);
+    const double gap = bench_->line(phase).insertion_ps(pulse.temp_c) / kFineLsbPs - offset;
 
     ++stats.count;
     sum += error;
     raw_sum += raw;
     residual_sum += residual;
+    gap_sum += gap;
+    stats.worst_beyond_gap = std::max(stats.worst_beyond_gap, std::fabs(error - gap));
     stats.min_error = std::min(stats.min_error, error);
     stats.max_error = std::max(stats.max_error, error);
     stats.min_balance = std::min(stats.min_balance, balance);
@@ -578,6 +586,7 @@ OnTimeStats Session::score_on_time(int phase, uint64_t from_ps, uint64_t to_ps) 
     stats.mean_error = sum / stats.count;
     stats.mean_raw_error = raw_sum / stats.count;
     stats.mean_residual = residual_sum / stats.count;
+    stats.mean_insertion_gap = gap_sum / stats.count;
   } else {
     stats.min_error = stats.max_error = 0.0;
     stats.min_balance = stats.max_balance = 0;
