@@ -17,7 +17,7 @@ module mrt_ontime_ton
 );
 
   // BASE_TON follows a new reference code or TSW after 8 edges, a new MIN_ON
-  // after 3 and a new VIN_AVG after 30, of which 24 are the reciprocal's steps.
+  // after 3 and a new VIN_AVG after 23, of which 16 are the reciprocal's steps.
 
   // Average widths
   localparam int unsigned BlockLog = 2;
@@ -37,7 +37,7 @@ module mrt_ontime_ton
   localparam int unsigned UpperW = FullW - 2 * SplitW + 1;
 
   // Rounding and clamp
-  localparam int unsigned TonShift = 37;
+  localparam int unsigned TonShift = 45;
   localparam int unsigned UpperShift = TonShift - 2 * SplitW;
   localparam int unsigned RawW = UpperW - UpperShift;
   localparam logic [HhW-1:0] RoundHalf = HhW'(1) << (UpperShift - 1);
@@ -53,6 +53,7 @@ module mrt_ontime_ton
 
   // Product pipeline
   logic [RecipW-1:0] recip;
+  logic [RecipW-1:0] ton_recip_q2;
   logic [RefW-1:0] ton_ref_q1;
   logic [TswW-1:0] ton_tsw_q1;
   logic [RtW-1:0] ton_rt_q2;
@@ -129,6 +130,18 @@ module mrt_ontime_ton
     end
   end
 
+  // Raise the reciprocal by one (stage 2)
+  // Q + 1 exceeds 2^41 / V, which keeps the product above the exact quotient by
+  // less than half the spacing of its possible values. The rounding is then
+  // exact, and an exact half rounds up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ton_recip_q2 <= '0;
+    end else begin
+      ton_recip_q2 <= recip + RecipW'(1'b1);
+    end
+  end
+
   // Form the partial products with the reciprocal (stage 3)
   // The low product's bottom half is dropped because no other term reaches
   // those bits, so it can carry nothing upwards.
@@ -140,10 +153,10 @@ module mrt_ontime_ton
       ton_hh_q3    <= '0;
     end else begin
       ton_ll_hi_q3 <= SplitW'((2 * SplitW)'(ton_rt_q2[SplitW-1:0]) *
-                              (2 * SplitW)'(recip[SplitW-1:0]) >> SplitW);
-      ton_lh_q3 <= LhW'(ton_rt_q2[SplitW-1:0]) * LhW'(recip[RecipW-1:SplitW]);
-      ton_hl_q3 <= HlW'(ton_rt_q2[RtW-1:SplitW]) * HlW'(recip[SplitW-1:0]);
-      ton_hh_q3 <= HhW'(ton_rt_q2[RtW-1:SplitW]) * HhW'(recip[RecipW-1:SplitW]);
+                              (2 * SplitW)'(ton_recip_q2[SplitW-1:0]) >> SplitW);
+      ton_lh_q3 <= LhW'(ton_rt_q2[SplitW-1:0]) * LhW'(ton_recip_q2[RecipW-1:SplitW]);
+      ton_hl_q3 <= HlW'(ton_rt_q2[RtW-1:SplitW]) * HlW'(ton_recip_q2[SplitW-1:0]);
+      ton_hh_q3 <= HhW'(ton_rt_q2[RtW-1:SplitW]) * HhW'(ton_recip_q2[RecipW-1:SplitW]);
     end
   end
 

@@ -37,7 +37,7 @@ package mrt_pkg;
   localparam int unsigned Ramp1AccW = 32;
   localparam int unsigned Ramp2AccW = 25;
   localparam int unsigned RampW = CtrlW + 1;
-  localparam int unsigned RecipW = 24;
+  localparam int unsigned RecipW = 32;
   localparam int unsigned TswW = 16;
   localparam int unsigned TswFracW = 5;
 
