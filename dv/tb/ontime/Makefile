@@ -12,7 +12,7 @@ include $(CURDIR)/dv/tb/common/unit.mk
 RTL_SOURCES := $(wildcard $(MRT_RTL_ROOT)/pkg/*.sv $(MRT_RTL_ROOT)/common/*.sv $(MRT_RTL_ROOT)/ontime/*.sv)
 TB_SOURCES := $(TB_DIR)/mrt_ontime_tb.sv
 CPP_SOURCES := $(TB_DIR)/tb_ontime.cpp $(TB_DIR)/ontime_bench.cpp $(TB_DIR)/ontime_checker.cpp \
-  $(TB_DIR)/ontime_cases.cpp $(MODEL_DIR)/mrt_ton.cpp
+  $(TB_DIR)/ontime_cases.cpp $(TB_DIR)/ontime_ton_exact.cpp $(MODEL_DIR)/mrt_ton.cpp
 CPP_HEADERS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/mrt_ton.h $(MODEL_DIR)/mrt_check.h $(COMMON_HEADERS)
 
 # Bound checkers, when their files exist
@@ -30,9 +30,19 @@ COVER := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover.sv)
 COVER_BIND := $(wildcard $(CHECKER_DIR)/mrt_ontime_cover_bind.svh)
 COVER_SOURCES := $(if $(and $(COVER),$(COVER_BIND)),$(COVER) $(COVER_BIND),)
 
+# Arithmetic check of the base on-time against exact rounding, outside the RTL
+EXACT_CHECK := $(BUILD_DIR)/ton_exact_check
+EXACT_SOURCES := $(TB_DIR)/ton_exact_check.cpp $(TB_DIR)/ontime_ton_exact.cpp $(MODEL_DIR)/mrt_ton.cpp
+CXX ?= g++
+
 .PHONY: all check-sources
 
-all: $(BINARY)
+all: $(BINARY) $(EXACT_CHECK)
+
+$(EXACT_CHECK): $(EXACT_SOURCES) $(TB_DIR)/ontime_ton_exact.h $(MODEL_DIR)/mrt_ton.h $(TB_DIR)/Makefile
+	@mkdir -p $(BUILD_DIR)
+	@echo "tb_ontime: building $(EXACT_CHECK)"
+	@$(CXX) -O2 -std=c++17 -Wall -Wextra -pthread -I$(TB_DIR) -I$(MODEL_DIR) $(EXACT_SOURCES) -o $@
 
 check-sources:
 	@test -f $(MRT_RTL_ROOT)/ontime/mrt_ontime.sv || \

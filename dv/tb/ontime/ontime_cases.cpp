@@ -8,6 +8,8 @@
 
 #include <random>
 
+#include "ontime_ton_exact.h"
+
 namespace mrt::tb {
 
 namespace {
@@ -57,7 +59,7 @@ void begin(Driver& driver, uint32_t fine_mask) {
 // Fine codes 0..15 through the balance, then through the reference code
 void fine_codes(Driver& driver, uint64_t) {
   begin(driver, kAllPhases);
-  const int base = base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
+  const int base = exact_base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
   std::printf("fine codes by balance, BASE_TON %d\n", base);
   for (int code = 0; code < kFinePerCycle; ++code) {
     const int phase = code % kPhases;
@@ -72,7 +74,7 @@ void fine_codes(Driver& driver, uint64_t) {
   std::printf("fine codes by reference code\n");
   for (int code = 0; code < kFinePerCycle; ++code) {
     uint32_t ref = kCodeDefault;
-    while ((base_ton(ref, kTswDefault, kVin12V, 8) & (kFinePerCycle - 1)) != code) ++ref;
+    while ((exact_base_ton(ref, kTswDefault, kVin12V, 8) & (kFinePerCycle - 1)) != code) ++ref;
     driver.next().ref_code = ref;
     driver.settle();
     driver.start(1u << ((code + 3) % kPhases));
@@ -85,7 +87,7 @@ void fine_codes(Driver& driver, uint64_t) {
 void late_eop(Driver& driver, uint64_t) {
   begin(driver, kAllPhases);
   set_lines(driver, normal_line(800.0, 100.0));
-  const int base = base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
+  const int base = exact_base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
   for (int code : {14, 15}) {
     for (int phase = 0; phase < kPhases; ++phase) driver.next().correction[phase] = code - (base & 15);
     driver.step();
@@ -125,7 +127,7 @@ void stuck_eop(Driver& driver, uint64_t) {
 void coarse_rounding(Driver& driver, uint64_t) {
   begin(driver, 0);
   driver.next().ins_offset.fill(9);
-  const int base = base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
+  const int base = exact_base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
   std::printf("coarse rounding around BASE_TON %d\n", base);
   for (int balance = -9; balance <= 9; ++balance) {
     const int phase = (balance + 9) % kPhases;
@@ -194,6 +196,40 @@ void ton_range(Driver& driver, uint64_t) {
   driver.print_pulses();
 }
 
+// BASE_TON on and next to an exact half, and at the register extremes
+void ton_rounding(Driver& driver, uint64_t) {
+  begin(driver, 0x0F);
+  struct Point {
+    uint32_t ref_code;
+    uint32_t tsw;
+    uint32_t vin;
+  };
+  const Point points[] = {{3026, 39347, kVin12V}, {1500, 16016, kVin12V}, {3037, 14027, kVin12V},
+                          {3082, 64766, 2666},    {3040, 42240, 1024},    {4095, 65535, 4095},
+                          {4095, 65535, kVinFloorCode}, {1000, 8533, 500}};
+  for (const auto& point : points) {
+    driver.next().ref_code = point.ref_code;
+    driver.next().tsw = point.tsw;
+    driver.set_vin(point.vin);
+    while (driver.bench().outputs_at(driver.bench().edge()).vin_avg != point.vin) driver.step();
+    driver.settle();
+
+    // Score the settled value against integer rounding
+    const uint32_t min_on = driver.next().min_on;
+    const int expected = exact_base_ton(point.ref_code, point.tsw, point.vin, min_on);
+    const auto seen = static_cast<int>(driver.bench().outputs_at(driver.bench().edge()).base_ton);
+    driver.checker().checks().base_ton_formula.score(
+        seen == expected, "R=" + std::to_string(point.ref_code) + " TSW=" + std::to_string(point.tsw) +
+                              " VIN_AVG=" + std::to_string(point.vin) + ": BASE_TON " + std::to_string(seen) +
+                              ", exact rounding gives " + std::to_string(expected));
+    std::printf("R=%u TSW=%u VIN_AVG=%u: BASE_TON %d, exact rounding %d (%.5f)\n", point.ref_code, point.tsw,
+                point.vin, seen, expected, base_ton_ideal(point.ref_code, point.tsw, point.vin));
+    driver.start(0x11);
+    driver.wait_idle();
+    driver.print_pulses();
+  }
+}
+
 // Balance correction and insertion offset, with the offset matched to the line
 void balance_offset(Driver& driver, uint64_t) {
   begin(driver, kAllPhases);
@@ -255,7 +291,7 @@ void boost(Driver& driver, uint64_t) {
 // Stages disabled while pulses are in flight
 void stages_drop(Driver& driver, uint64_t) {
   begin(driver, 0x3);
-  const int count = base_ton(kCodeDefault, kTswDefault, kVin12V, 8) >> kFineBits;
+  const int count = exact_base_ton(kCodeDefault, kTswDefault, kVin12V, 8) >> kFineBits;
   driver.start(0xF);
   driver.run(10);
   driver.next().stages_enable = false;
@@ -450,6 +486,7 @@ const std::vector<Case>& cases() {
       {"stuck_eop", 20000, with({"verdict"}), stuck_eop},
       {"coarse_rounding", 40000, with({"pwm_width"}), coarse_rounding},
       {"ton_range", 60000, with({"base_ton_formula", "pulse_tap"}), ton_range},
+      {"ton_rounding", 20000, with({"base_ton_formula", "pulse_tap"}), ton_rounding},
       {"balance_offset", 30000, with({"offset_residual", "pwm_command", "pulse_tap"}), balance_offset},
       {"boost", 20000, with({"pulse_tap", "verdict"}), boost},
       {"stages_drop", 20000, with({"stage_cut"}), stages_drop},

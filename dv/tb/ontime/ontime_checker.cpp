@@ -8,6 +8,8 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "ontime_ton_exact.h"
+
 namespace mrt::tb {
 
 namespace {
@@ -462,16 +464,15 @@ void OntimeChecker::check_base_ton(uint64_t cycle) {
     checks_.base_ton_window.score(true);
     return;
   }
-  const auto candidates =
-      base_ton_candidates(ref_history_, tsw_history_, vin_avg_expected_, min_on_history_, std::max(from, release_cycle_),
-                          cycle);
+  const auto candidates = exact_base_ton_candidates(ref_history_, tsw_history_, vin_avg_expected_, min_on_history_,
+                                                    std::max(from, release_cycle_), cycle);
   const bool good = candidates.count(static_cast<int>(out.base_ton)) != 0;
   std::string listed;
   for (int value : candidates) listed += format(" %d", value);
   checks_.base_ton_window.score(good, format("cycle %llu BASE_TON %u, window allows%s", (unsigned long long)cycle,
                                              out.base_ton, listed.c_str()));
 
-  // Against the double formula once the inputs have held a whole window
+  // Against exact rounding once the inputs have held a whole window
   if (candidates.size() != 1 || settling) return;
   const uint64_t window_start = std::max(from, release_cycle_);
   if (ref_history_.in_window(window_start, cycle).size() != 1 || tsw_history_.in_window(window_start, cycle).size() != 1 ||
@@ -483,14 +484,13 @@ void OntimeChecker::check_base_ton(uint64_t cycle) {
                                           vin_avg_expected_.at(cycle), min_on_history_.at(cycle)};
   if (inputs == last_formula_inputs_) return;
   last_formula_inputs_ = inputs;
-  double error = 0.0;
-  const bool meets = base_ton_meets_formula(static_cast<int>(out.base_ton), inputs[0], inputs[1], inputs[2],
-                                            inputs[3], &error);
-  checks_.base_ton_formula.score(meets, format("R=%u TSW=%u VIN_AVG=%u MIN_ON=%u: BASE_TON %u, formula %.4f", inputs[0],
-                                               inputs[1], inputs[2], inputs[3], out.base_ton,
-                                               base_ton_ideal(inputs[0], inputs[1], inputs[2])));
-  std::printf("  BASE_TON %u for R=%u TSW=%u VIN_AVG=%u MIN_ON=%u, formula %.4f (error %+.4f LSB)\n", out.base_ton,
-              inputs[0], inputs[1], inputs[2], inputs[3], base_ton_ideal(inputs[0], inputs[1], inputs[2]), error);
+  const int expected = exact_base_ton(inputs[0], inputs[1], inputs[2], inputs[3]);
+  const double ideal = base_ton_ideal(inputs[0], inputs[1], inputs[2]);
+  checks_.base_ton_formula.score(static_cast<int>(out.base_ton) == expected,
+                                 format("R=%u TSW=%u VIN_AVG=%u MIN_ON=%u: BASE_TON %u, exact rounding %d (%.5f)",
+                                        inputs[0], inputs[1], inputs[2], inputs[3], out.base_ton, expected, ideal));
+  std::printf("  BASE_TON %u for R=%u TSW=%u VIN_AVG=%u MIN_ON=%u, exact rounding %d (%.5f)\n", out.base_ton,
+              inputs[0], inputs[1], inputs[2], inputs[3], expected, ideal);
 }
 
 void OntimeChecker::check_vin_avg(uint64_t cycle) {
