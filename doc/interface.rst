@@ -1055,16 +1055,18 @@ Ton arithmetic
 Vin is averaged over blocks of four valid samples: VIN_AVG becomes the sum of
 a block shifted right by 2 after the fourth sample of the block. It is 3000
 (12.0 V) from reset until the first block completes. With V = max(VIN_AVG,
-1024), the reciprocal Q = floor(2^33 / V) is produced by an iterative
-shift-subtract unit that restarts on every new VIN_AVG, and the base on-time
-in fine LSBs (1/16 of a core cycle) is
+1024), the reciprocal Q = floor(2^41 / V) is produced by an iterative
+shift-subtract unit that takes two quotient bits per cycle and restarts on
+every new VIN_AVG, and the base on-time in fine LSBs (1/16 of a core cycle) is
 
-  BASE_TON = clamp((R x TSW x Q + 2^36) >> 37, MIN_ON x 16, 8191)
+  BASE_TON = clamp((R x TSW x (Q + 1) + 2^44) >> 45, MIN_ON x 16, 8191)
 
-where R is the reference code. This is the rounded value of R x TSW / (16 x V),
-which equals Vref / Vin x Tsw in fine LSBs. The reciprocal's truncation adds
-less than 0.001 LSB, so BASE_TON is within half a fine LSB (plus that
-truncation) of the double-precision formula on the same inputs.
+where R is the reference code. Before the clamp this is the correctly rounded
+value of R x TSW / (16 x V), which equals Vref / Vin x Tsw in fine LSBs, and an
+exact half rounds up. It equals floor((R x TSW + 8 x V) / (16 x V)) for every
+value of R, TSW and VIN_AVG, because Q + 1 places the product above the exact
+quotient by at most R x TSW / 2^45, which is under half of 1 / (16 x V), the
+spacing of the values that the quotient can take.
 
 The pulse whose flop sets at edge S latches the per-phase on-time formed from
 the BASE_TON of cycle S-1. BASE_TON in cycle S-1 is computed from a reference

@@ -41,6 +41,9 @@ because the feature or the test is not built yet.
    * - Ton limits at 300 kHz, 1.5 MHz, 0.5 V and 1.52 V
      - ``tb_ontime_ton_range``
      - written
+   * - BASE_TON rounded exactly on and next to an exact half and at the register extremes, and the arithmetic against integer rounding over the rated range
+     - ``tb_ontime_ton_rounding``, ``tb_ontime_ton_exact``
+     - written
    * - Coarse-only soft-start and regulation at 600 kHz
      - ``top_coarse_600k``
      - written
