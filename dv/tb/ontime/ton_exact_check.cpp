@@ -295,6 +295,6 @@ int main(int argc, char** argv) {
   pass = check_halves(reciprocals) && pass;
   pass = check_random(reciprocals, samples) && pass;
   pass = check_rated(threads, vin_step) && pass;
-  std::printf("%s\n", pass ? "PASS ton_exact_check" : "FAIL ton_exact_check");
+  std::printf("%s\n", pass ? "TEST PASSED" : "TEST FAILED");
   return pass ? 0 : 1;
 }
