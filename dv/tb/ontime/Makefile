@@ -33,7 +33,6 @@ COVER_SOURCES := $(if $(and $(COVER),$(COVER_BIND)),$(COVER) $(COVER_BIND),)
 # Arithmetic check of the base on-time against exact rounding, outside the RTL
 EXACT_CHECK := $(BUILD_DIR)/ton_exact_check
 EXACT_SOURCES := $(TB_DIR)/ton_exact_check.cpp $(TB_DIR)/ontime_ton_exact.cpp $(MODEL_DIR)/mrt_ton.cpp
-CXX ?= g++
 
 .PHONY: all check-sources
 
