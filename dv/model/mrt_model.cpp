@@ -61,6 +61,7 @@ constexpr int kSenseGroup = 2;
 constexpr uint64_t kSenseCommitLimit = 40;
 constexpr int kPendingZero = 1;
 constexpr int kPendingOne = 2;
+constexpr uint32_t kIrqCalDoneBit = 1u << 4;
 
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
 
@@ -539,6 +540,9 @@ void Model::reset_state() {
   shed_watch_.reset();
   pending_history_.clear();
   ss_done_ = false;
+  cal_done_ = 0;
+  irq_cal_done_ = 0;
+  irq_cleared_in_calibrate_ = false;
   table_valid_.fill(false);
   count_valid_.fill(false);
 }
@@ -576,6 +580,8 @@ void Model::step(uint64_t edge) {
     setup_edge_ = 0;
     boost_history_.record(edge, 0);
     boost_armed_history_.record(edge, 1);
+    cal_done_history_.record(edge, 0);
+    irq_cal_done_history_.record(edge, 0);
     return;
   }
   const uint64_t cycle = edge - 1;
@@ -1001,6 +1007,9 @@ void Model::apb(uint64_t edge) {
     if (address == reg::kCalCtrl && !error && (now->pwdata & reg::kCalStartBit) != 0 && (now->pstrb & 4u) != 0) {
       done_watch_.start_cause(edge, "START");
     }
+    if (address == reg::kIrqStatus && !error && (now->pwdata & kIrqCalDoneBit) != 0 && (now->pstrb & 1u) != 0) {
+      clear_irq_cal_done(edge);
+    }
     if (registers_.commit_written()) {
       commit_edge_ = edge;
       registers_.clear_commit_written();
@@ -1072,6 +1081,14 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
     checks_.status_boost_armed.score(
         any_cycle([&](uint64_t cycle) { return (boost_armed_history_.at(cycle + 1) != 0) == armed; }),
         format("STATUS.BOOST_ARMED %d at edge %llu, model %d", armed, ull(edge), loop_.boost_armed()));
+    const uint32_t cal_done = (data >> 7) & 1u;
+    checks_.status_cal_done.score(any_cycle([&](uint64_t cycle) {
+                                    const uint32_t expected = cal_done_history_.at(cycle + 1);
+                                    return expected == kCalDoneEither || expected == cal_done;
+                                  }),
+                                  format("STATUS.CAL_DONE %u at edge %llu, model %s (rail %s)", cal_done, ull(edge),
+                                         cal_done_ == kCalDoneEither ? "either" : cal_done_ ? "1" : "0",
+                                         rail_state_name(rail_)));
     const bool pending = (data >> 4) & 1u;
     const int wanted = pending ? kPendingOne : kPendingZero;
     bool agree = (pending_allowed() & wanted) != 0;
@@ -1124,6 +1141,17 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
         enter(seen, edge, "STATUS read");
       }
     }
+    return;
+  }
+  if (address == reg::kIrqStatus) {
+    const uint32_t seen = (data & kIrqCalDoneBit) != 0 ? 1u : 0u;
+    checks_.irq_cal_done.score(any_cycle([&](uint64_t cycle) {
+                                 const uint32_t expected = irq_cal_done_history_.at(cycle + 1);
+                                 return expected == kCalDoneEither || expected == seen;
+                               }),
+                               format("IRQ_STATUS.CAL_DONE %u at edge %llu, model %s (rail %s)", seen, ull(edge),
+                                      irq_cal_done_ == kCalDoneEither ? "either" : irq_cal_done_ ? "1" : "0",
+                                      rail_state_name(rail_)));
     return;
   }
   if (address == reg::kRefStatus) {
@@ -1285,6 +1313,17 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
     softstart_exact_ = false;
     softstart_counted_ = false;
   }
+
+  // CAL_DONE holds from the end of the startup calibration to the next OFF,
+  // and the interrupt sets once at that end
+  if (state == RailState::kOff) {
+    set_cal_done(cycle, 0, irq_cal_done_);
+  } else if (state == RailState::kCalibrate) {
+    irq_cleared_in_calibrate_ = false;
+    set_cal_done(cycle, kCalDoneEither, irq_cal_done_ == 1 ? 1 : kCalDoneEither);
+  } else if (state == RailState::kSoftstart && rail_ == RailState::kCalibrate) {
+    set_cal_done(cycle, 1, irq_cleared_in_calibrate_ ? kCalDoneEither : 1);
+  }
   rail_ = state;
   rail_since_ = cycle;
   if (state == RailState::kSoftstart) {
@@ -1295,6 +1334,23 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
   if (state == RailState::kRegulate) {
     regulated_ever_ = true;
     pgood_entry_open_ = true;
+  }
+}
+
+void Model::set_cal_done(uint64_t cycle, uint32_t status, uint32_t irq) {
+  cal_done_ = status;
+  irq_cal_done_ = irq;
+  cal_done_history_.record(cycle, status);
+  irq_cal_done_history_.record(cycle, irq);
+}
+
+// A clear during CALIBRATE may come before or after the end, which sets the bit again
+void Model::clear_irq_cal_done(uint64_t edge) {
+  if (rail_ == RailState::kCalibrate) {
+    irq_cleared_in_calibrate_ = true;
+    set_cal_done(edge, cal_done_, kCalDoneEither);
+  } else {
+    set_cal_done(edge, cal_done_, 0);
   }
 }
 
@@ -1731,7 +1787,8 @@ int Model::report(std::ostream& out) {
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
                         &checks_.shed_decision, &checks_.status_boost, &checks_.status_boost_armed,
-                        &checks_.protection,    &checks_.restart_count};
+                        &checks_.protection,    &checks_.restart_count,   &checks_.status_cal_done,
+                        &checks_.irq_cal_done};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

@@ -119,6 +119,8 @@ class Model : public ReferenceModel {
     Check status_boost_armed{"status_boost_armed"};
     Check protection{"protection"};
     Check restart_count{"restart_count"};
+    Check status_cal_done{"status_cal_done"};
+    Check irq_cal_done{"irq_cal_done"};
   };
 
   ModelOptions options_;
@@ -247,6 +249,17 @@ class Model : public ReferenceModel {
   ValueHistory boost_armed_history_;
   bool ss_done_ = false;
   void track_rail(uint64_t edge);
+
+  // End of the startup calibration as STATUS.CAL_DONE and IRQ_STATUS.CAL_DONE
+  // show it, with kCalDoneEither while the model cannot place that end
+  static constexpr uint32_t kCalDoneEither = 2;
+  ValueHistory cal_done_history_;
+  ValueHistory irq_cal_done_history_;
+  uint32_t cal_done_ = 0;
+  uint32_t irq_cal_done_ = 0;
+  bool irq_cleared_in_calibrate_ = false;
+  void set_cal_done(uint64_t cycle, uint32_t status, uint32_t irq);
+  void clear_irq_cal_done(uint64_t edge);
 
   // Protection responses and the waits of the fault states
   ProtectionModel protect_;

@@ -807,6 +807,50 @@ std::string run_mode_trace(uint32_t fine_bits) {
   return text.str();
 }
 
+// The rail enabled, a STATUS read that shows SOFTSTART with CAL_DONE, a clear
+// of IRQ_STATUS.CAL_DONE, then a STATUS read and an IRQ_STATUS read showing
+// CAL_DONE as given; returns the report
+std::string run_cal_done_trace(bool status_seen, bool irq_seen) {
+  struct Transfer {
+    uint64_t setup;
+    uint32_t address;
+    bool write;
+    uint32_t data;
+  };
+  const uint32_t softstart = 2u | 1u << 12;
+  const Transfer transfers[] = {
+      {30, mrt::reg::kCtrl, true, mrt::reg::kRailEnBit},
+      {50, mrt::reg::kStatus, false, softstart | 1u << 7},
+      {70, mrt::reg::kIrqStatus, true, 1u << 4},
+      {90, mrt::reg::kStatus, false, softstart | (status_seen ? 1u << 7 : 0u)},
+      {110, mrt::reg::kIrqStatus, false, irq_seen ? 1u << 4 : 0u},
+  };
+  auto model = mrt::make_reference_model(mrt::ModelOptions{});
+  mrt::PortSample sample;
+  for (uint64_t edge = 1; edge <= 140; ++edge) {
+    sample = mrt::PortSample{};
+    sample.cycle = edge;
+    sample.time_ps = edge * 2500;
+    sample.rst_n = edge > 5;
+    sample.trim.fill(32);
+    for (const auto& transfer : transfers) {
+      if (edge < transfer.setup || edge > transfer.setup + 2) continue;
+      sample.psel = true;
+      sample.penable = edge > transfer.setup;
+      sample.paddr = transfer.address;
+      sample.pwrite = transfer.write;
+      sample.pwdata = transfer.write ? transfer.data : 0;
+      sample.pstrb = transfer.write ? 0xF : 0;
+      sample.pready = edge == transfer.setup + 2;
+      sample.prdata = sample.pready && !transfer.write ? transfer.data : 0;
+    }
+    model->on_edge(sample);
+  }
+  std::ostringstream text;
+  model->report(text);
+  return text.str();
+}
+
 }  // namespace
 
 int main() {
@@ -849,6 +893,15 @@ int main() {
          "a launch that a later read shows in coarse-only mode is a miss");
   expect(run_mode_trace(1).find("PASS timing_mode") != std::string::npos,
          "a launch after an attempt, with fine mode read later, is no miss");
+  std::printf("model self-test: CAL_DONE\n");
+  expect(run_cal_done_trace(true, false).find("PASS status_cal_done") != std::string::npos,
+         "STATUS.CAL_DONE holds after the startup calibration has ended");
+  expect(run_cal_done_trace(false, false).find("FAIL status_cal_done") != std::string::npos,
+         "STATUS.CAL_DONE at 0 in SOFTSTART after the end of calibration is a miss");
+  expect(run_cal_done_trace(true, false).find("PASS irq_cal_done") != std::string::npos,
+         "IRQ_STATUS.CAL_DONE stays clear after its clear");
+  expect(run_cal_done_trace(true, true).find("FAIL irq_cal_done") != std::string::npos,
+         "IRQ_STATUS.CAL_DONE set again with no new startup calibration is a miss");
   std::printf("%d passed, %d failed\n", passes, failures);
   std::printf(failures == 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
