@@ -63,6 +63,9 @@ constexpr int kPendingZero = 1;
 constexpr int kPendingOne = 2;
 constexpr uint32_t kIrqCalDoneBit = 1u << 4;
 
+// A passing attempt holds its ring on for at least nine windows
+constexpr uint64_t kFullAttemptCycles = 9 * (4096 + 64);
+
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
 
 int popcount(uint32_t word) { return __builtin_popcount(word); }
@@ -109,6 +112,7 @@ std::unique_ptr<ReferenceModel> make_reference_model(const ModelOptions& options
 Model::Model(const ModelOptions& options) : options_(options) {
   options_.lookahead = std::max(options_.lookahead, 4);
   trim_before_.fill(kTrimReset);
+  last_launch_trim_.fill(-1);
   reset_state();
 }
 
@@ -189,12 +193,18 @@ void Model::observe(const PortSample& now) {
     }
     trim_before_.fill(kTrimReset);
     ring_before_.fill(0);
+    return_watch_.fill(ReturnWatch{});
+    last_launch_trim_.fill(-1);
+    replica_since_launch_.fill(0);
+    replica_attempt_since_launch_.fill(false);
+    full_attempt_since_launch_.fill(false);
     first_attempt_end_ = 0;
     done_watch_.reset();
     ps_en_before_ = 0;
     return;
   }
   for (int phase = 0; phase < kNumPhases; ++phase) observe_phase(now, phase);
+  observe_returns(now);
   if ((ps_en_before_ & ~now.ps_en) != 0) done_watch_.start_cause(now.cycle - 1, "take-out");
   ps_en_before_ = now.ps_en;
   observe_trims(now);
@@ -295,6 +305,7 @@ void Model::observe_phase(const PortSample& now, int phase) {
         coarse_by_pulses_[phase] = false;
       }
     }
+    if (in_pulse) check_return_launch(phase, cycle, now.trim[phase]);
   }
 
   // New pulse
@@ -363,6 +374,10 @@ void Model::observe_trims(const PortSample& now) {
     if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
       recalibrated_at_[line] = cycle;
       bad_run_[line] = 0;
+      ring_on_cycle_[line] = cycle;
+    }
+    if (!ring && bit(ring_before_[line], 0) && line < kNumPhases && cycle >= ring_on_cycle_[line] + kFullAttemptCycles) {
+      full_attempt_since_launch_[line] = true;
     }
     if (!ring && bit(ring_before_[line], 0) && line < kNumPhases) {
       attempt_end_[line] = cycle;
@@ -378,8 +393,73 @@ void Model::observe_trims(const PortSample& now) {
       checks_.trim_step.score(std::abs(step) <= 1, format("line %d fine: trim %u -> %u in cycle %llu", line,
                                                           trim_before_[line], trim, ull(cycle)));
     }
+
+    // The replica's steps are handed on to every phase, and its attempts are not
+    if (trim != trim_before_[line] && line == kNumLines - 1) {
+      const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
+      for (int phase = 0; phase < kNumPhases; ++phase) {
+        replica_since_launch_[phase] += step;
+        if (std::abs(step) > 1) replica_attempt_since_launch_[phase] = true;
+      }
+    }
+
+    // Back in rotation in fine mode, the trim moves one code at a time even while the ring runs
+    if (trim != trim_before_[line] && line < kNumPhases && return_watch_[line].back && !coarse_[line] &&
+        bit(now.ps_en, line)) {
+      const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
+      checks_.fine_return.score(std::abs(step) <= 1,
+                                format("phase %d back in rotation in cycle %llu: trim %u -> %u in cycle %llu before "
+                                       "its first start",
+                                       line, ull(return_watch_[line].back_cycle), trim_before_[line], trim, ull(cycle)));
+    }
     trim_before_[line] = trim;
   }
+}
+
+void Model::observe_returns(const PortSample& now) {
+  const uint64_t cycle = now.cycle - 1;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const uint32_t mask = 1u << phase;
+    const bool others_before = (ps_en_before_ & ~mask) != 0;
+    const bool others_now = (now.ps_en & ~mask) != 0;
+    ReturnWatch& watch = return_watch_[phase];
+    if ((ps_en_before_ & mask) != 0 && (now.ps_en & mask) == 0) {
+      watch = ReturnWatch{};
+      watch.out = others_now;
+    } else if ((ps_en_before_ & mask) == 0 && (now.ps_en & mask) != 0) {
+      watch.back = watch.out && others_before;
+      watch.out = false;
+      watch.back_cycle = cycle;
+      watch.replica_at_return = replica_since_launch_[phase];
+      if (watch.back && !coarse_[phase]) {
+        checks_.fine_return.score(!bit(now.ring_en, phase),
+                                  format("phase %d back in rotation in fine mode in cycle %llu with its ring on, trim %u",
+                                         phase, ull(cycle), now.trim[phase]));
+      }
+    }
+  }
+}
+
+// The first launch back: the last launch's trim plus the replica's steps to
+// the return, or to the launch where a step came after the return
+void Model::check_return_launch(int phase, uint64_t cycle, uint32_t trim) {
+  ReturnWatch& watch = return_watch_[phase];
+  if (watch.back && !coarse_[phase] && last_launch_trim_[phase] >= 0 && !full_attempt_since_launch_[phase] &&
+      !replica_attempt_since_launch_[phase]) {
+    const int first = std::clamp(last_launch_trim_[phase] + watch.replica_at_return, 0, 63);
+    const int last = std::clamp(last_launch_trim_[phase] + replica_since_launch_[phase], 0, 63);
+    const int seen = static_cast<int>(trim);
+    checks_.fine_return.score(seen >= std::min(first, last) && seen <= std::max(first, last),
+                              format("phase %d back in rotation in cycle %llu launched in cycle %llu on trim %d, "
+                                     "expected %d (last launch on %d, replica %+d since)",
+                                     phase, ull(watch.back_cycle), ull(cycle), seen, first, last_launch_trim_[phase],
+                                     watch.replica_at_return));
+  }
+  watch.back = false;
+  last_launch_trim_[phase] = static_cast<int>(trim);
+  replica_since_launch_[phase] = 0;
+  replica_attempt_since_launch_[phase] = false;
+  full_attempt_since_launch_[phase] = false;
 }
 
 // Timing mode
@@ -1788,7 +1868,7 @@ int Model::report(std::ostream& out) {
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
                         &checks_.shed_decision, &checks_.status_boost, &checks_.status_boost_armed,
                         &checks_.protection,    &checks_.restart_count,   &checks_.status_cal_done,
-                        &checks_.irq_cal_done};
+                        &checks_.irq_cal_done,    &checks_.fine_return};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {

@@ -121,6 +121,7 @@ class Model : public ReferenceModel {
     Check restart_count{"restart_count"};
     Check status_cal_done{"status_cal_done"};
     Check irq_cal_done{"irq_cal_done"};
+    Check fine_return{"fine_return"};
   };
 
   ModelOptions options_;
@@ -182,6 +183,24 @@ class Model : public ReferenceModel {
   uint64_t first_attempt_end_ = 0;
   DoneWatch done_watch_;
   uint32_t ps_en_before_ = 0;
+
+  // A phase taken out while the rail runs and added back in fine mode must
+  // return with its ring off and launch on its last trim plus the replica's
+  // steps, unless an attempt long enough to pass ended in between
+  struct ReturnWatch {
+    bool out = false;
+    bool back = false;
+    int replica_at_return = 0;
+    uint64_t back_cycle = 0;
+  };
+  std::array<ReturnWatch, kNumPhases> return_watch_{};
+  std::array<int, kNumPhases> last_launch_trim_{};
+  std::array<int, kNumPhases> replica_since_launch_{};
+  std::array<bool, kNumPhases> replica_attempt_since_launch_{};
+  std::array<bool, kNumPhases> full_attempt_since_launch_{};
+  std::array<uint64_t, kNumPhases> ring_on_cycle_{};
+  void observe_returns(const PortSample& now);
+  void check_return_launch(int phase, uint64_t cycle, uint32_t trim);
   void score_done(bool final);
   void observe(const PortSample& sample);
   void observe_phase(const PortSample& sample, int phase);

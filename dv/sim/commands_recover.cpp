@@ -105,12 +105,15 @@ class PortLog : public PortObserver {
 
 // --event WHEN:REG.FIELD=VALUE[,FIELD=VALUE...][,commit]
 // WHEN is a time, a time followed by /pP+N (N cycles into phase P's next
-// pulse at or after that time) or +N (N cycles after the previous event)
+// pulse at or after that time), +N (N cycles after the previous event) or
+// +dP+N (N cycles after the pulse-done of phase P's pulse in flight at the
+// previous event, or after that event when none is in flight)
 struct Event {
   std::string text;
   uint64_t time_ps = 0;
   bool relative = false;
   int phase = -1;
+  int done_phase = -1;
   uint64_t cycles = 0;
   std::string reg;
   std::vector<std::pair<std::string, uint32_t>> fields;
@@ -119,6 +122,7 @@ struct Event {
 
   // Filled in as it runs
   uint64_t pulse_edge = 0;
+  uint64_t done_edge = 0;
   uint64_t write_edge = 0;
   uint64_t applied_edge = 0;
   uint64_t done_ps = 0;
@@ -142,7 +146,15 @@ Event parse_event(const std::string& text) {
   const std::string action = text.substr(colon + 1);
 
   // Time, phase offset or relative offset
-  if (!when.empty() && when[0] == '+') {
+  if (when.size() > 1 && when[0] == '+' && when[1] == 'd') {
+    const std::string rest = when.substr(2);
+    const auto plus = rest.find('+');
+    if (plus == std::string::npos) throw std::runtime_error("event '" + text + "' needs +dP+N");
+    event.relative = true;
+    event.done_phase = static_cast<int>(parse_count(rest.substr(0, plus), "phase"));
+    event.cycles = parse_count(rest.substr(plus + 1), "cycle offset");
+    if (event.done_phase >= kNumPhases) throw std::runtime_error("event phase out of range in '" + text + "'");
+  } else if (!when.empty() && when[0] == '+') {
     event.relative = true;
     event.cycles = parse_count(when.substr(1), "cycle offset");
   } else {
@@ -225,6 +237,7 @@ class RecoveryRun {
   void execute(Event& event, const Event* previous);
   uint64_t write_event(Event& event);
   uint64_t wait_applied();
+  uint64_t wait_pulse_done(int phase, uint64_t from_edge);
 
   const PulseRecord* pulse_at(int phase, uint64_t edge) const;
   std::vector<const PulseRecord*> pulses_of(int phase, uint64_t from_ps, uint64_t to_ps) const;
@@ -275,6 +288,19 @@ uint64_t RecoveryRun::wait_applied() {
   return 0;
 }
 
+// Pulse-done of the phase's pulse in flight at an edge, once the pulse
+// monitor knows it, or the edge itself when no pulse is in flight
+uint64_t RecoveryRun::wait_pulse_done(int phase, uint64_t from_edge) {
+  const uint64_t limit = bench().edge() + static_cast<uint64_t>(4 * session_.tsw_ps() / kClockPeriodPs);
+  while (true) {
+    const PulseRecord* flight = pulse_at(phase, from_edge);
+    if (flight == nullptr || (flight->done_known && flight->done_edge < from_edge)) return from_edge;
+    if (flight->done_known) return flight->done_edge;
+    if (bench().edge() >= limit) return 0;
+    bench().run_edges(1);
+  }
+}
+
 void RecoveryRun::execute(Event& event, const Event* previous) {
   const RegisterMap& map = RegisterMap::instance();
   const FieldInfo* rail = map.field(map.at("CTRL"), "RAIL_EN");
@@ -283,7 +309,18 @@ void RecoveryRun::execute(Event& event, const Event* previous) {
 
   // Reach the time, then the pulse or the cycle offset
   uint64_t target_edge = 0;
-  if (event.relative) {
+  bool shadow_written = false;
+  if (event.done_phase >= 0) {
+    // Write the shadow first, so that only the commit waits for the pulse-done
+    if (event.commit) {
+      write_event(event);
+      shadow_written = true;
+    }
+    const uint64_t base = previous->applied_edge ? previous->applied_edge : previous->write_edge;
+    event.done_edge = wait_pulse_done(event.done_phase, base);
+    if (event.done_edge == 0) throw std::runtime_error("event " + event.text + ": the phase's pulse never ended");
+    target_edge = event.done_edge + event.cycles;
+  } else if (event.relative) {
     const uint64_t base = previous != nullptr ? (previous->applied_edge ? previous->applied_edge : previous->write_edge) : bench().edge();
     target_edge = base + event.cycles;
   } else {
@@ -308,7 +345,7 @@ void RecoveryRun::execute(Event& event, const Event* previous) {
     bench().plant().move_load(bench().now_ps() * 1e-12, event.load_a);
     event.write_edge = bench().edge();
   } else if (event.commit) {
-    write_event(event);
+    if (!shadow_written) write_event(event);
     if (bench().edge() + 3 < target_edge) bench().run_edges(target_edge - 3 - bench().edge());
     session_.write("CTRL", commit_word);
     event.write_edge = bench().edge();
@@ -325,6 +362,11 @@ void RecoveryRun::execute(Event& event, const Event* previous) {
   } else {
     out() << format("[%9.3f us] event %s: %s = 0x%08x at edge %llu", ps_to_us(bench().now_ps()), event.text.c_str(),
                     event.reg.c_str(), event.word, static_cast<unsigned long long>(event.write_edge));
+  }
+  if (event.done_edge) {
+    out() << format(", %lld cycles after phase %d's pulse-done at edge %llu",
+                    static_cast<long long>(event.write_edge) - static_cast<long long>(event.done_edge), event.done_phase,
+                    static_cast<unsigned long long>(event.done_edge));
   }
   if (event.pulse_edge) {
     out() << format(", %lld cycles into phase %d's pulse", static_cast<long long>(event.write_edge - event.pulse_edge),
@@ -592,7 +634,8 @@ void RecoveryRun::check_phase_en(uint64_t end_ps) {
       }
 
       // Out: no start after the commit, the stage falls after the last pulse-done
-      const uint64_t span_end_ps = set_edge ? edge_ps(set_edge) : end_ps;
+      // The set may apply at its write edge, ahead of the read that shows it applied
+      const uint64_t span_end_ps = set_edge ? edge_ps(span.set_written) : end_ps;
       for (const auto* pulse : pulses_of(phase, edge_ps(clear_edge + 2), span_end_ps)) {
         misses.push_back(format("pulse started at edge %llu after the clear", static_cast<unsigned long long>(pulse->start_edge)));
       }
@@ -903,17 +946,25 @@ void RecoveryRun::check_stop(const FaultSpec& fault, uint64_t end_ps) {
                           misses);
 }
 
-// CAL_CTRL.START with the rail on: coarse-only active phases calibrate, fine ones are skipped
+// CAL_CTRL.START with the rail on: coarse-only active phases calibrate, fine
+// ones are skipped. With the rail off every masked line calibrates.
 void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
   const uint32_t mask = session_.field_of("CAL_CTRL", "PHASES", event.word);
   std::vector<std::string> misses;
   uint32_t expected_skip = 0;
   uint32_t expected_run = 0;
+
+  // Follow RAIL_EN through the events before this one; with the rail off every masked line is calibrated
+  bool rail_off = false;
+  for (const auto& other : events_) {
+    if (&other == &event) break;
+    if (other.reg == "CTRL") rail_off = session_.field_of("CTRL", "RAIL_EN", other.word) == 0;
+  }
   for (int phase = 0; phase < session_.enabled_phases(); ++phase) {
     if (!bit(mask, phase)) continue;
     const PulseRecord* last = pulse_at(phase, event.write_edge);
     const bool fine = last != nullptr && last->launched;
-    if (fine) {
+    if (fine && !rail_off) {
       expected_skip |= 1u << phase;
     } else {
       expected_run |= 1u << phase;
@@ -927,7 +978,8 @@ void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
   if ((busy & expected_run) != expected_run) {
     misses.push_back(format("CAL_STATUS.BUSY 0x%03x right after the start, expected to hold 0x%02x", busy, expected_run));
   }
-  std::string detail = format("mask 0x%03x, skipped 0x%02x (expected 0x%02x)", mask, seen_skip, expected_skip);
+  std::string detail = format("mask 0x%03x, skipped 0x%02x (expected 0x%02x)%s", mask, seen_skip, expected_skip,
+                              rail_off ? ", rail off" : "");
   for (int phase = 0; phase < kNumPhases; ++phase) {
     if (bit(expected_skip, phase)) {
       for (const auto& change : ports_.ring(phase)) {
@@ -966,13 +1018,14 @@ void RecoveryRun::check_cal_start(const Event& event, uint64_t end_ps) {
                      ring_stop ? ps_to_us(edge_ps(ring_stop)) : -1.0, fine ? ps_to_us(fine) : -1.0);
 
     // Keeps switching while its ring runs
-    const double widest = widest_gap(phase, event.done_ps, fine ? fine : end_ps);
+    const double widest = rail_off ? 0.0 : widest_gap(phase, event.done_ps, fine ? fine : end_ps);
     if (widest > 2.0 * session_.tsw_ps()) {
       misses.push_back(format("phase %d: no pulse for %.3f us during its attempt", phase, widest * 1e-6));
     }
     if (fine != 0) unscored_[phase].second = std::min(unscored_[phase].second, fine);
   }
-  session_.report().check("CAL_CTRL start with the rail on", misses.empty(), detail, misses);
+  session_.report().check(rail_off ? "CAL_CTRL start with the rail off" : "CAL_CTRL start with the rail on", misses.empty(),
+                          detail, misses);
 }
 
 // A shed committed inside the last pulse of the highest active phase and a
@@ -1143,6 +1196,17 @@ void RecoveryRun::check(uint64_t end_ps) {
     if (event.reg == "LOAD" && load == nullptr) load = &event;
   }
   if (shed != nullptr) check_shed_boost(*shed, load, end_ps);
+
+  // A line that gave up keeps its phase coarse-only until a later pass launches it again
+  for (int phase = 0; phase < session_.enabled_phases(); ++phase) {
+    for (const auto& entry : entries(kSourceLine, phase, 0)) {
+      if (entry.action != kActionCoarseOnly) continue;
+      const auto later = pulses_of(phase, entry.seen_ps, end_ps);
+      if (std::none_of(later.begin(), later.end(), [](const PulseRecord* pulse) { return pulse->launched; })) {
+        coarse_at_end_[phase] = true;
+      }
+    }
+  }
   check_stages(end_ps);
   check_on_time(end_ps);
   check_rail(end_ps);

@@ -851,6 +851,34 @@ std::string run_cal_done_trace(bool status_seen, bool irq_seen) {
   return text.str();
 }
 
+// Phase 0 in fine mode launches on trim 40, is taken out while phase 1
+// switches, runs a short attempt from trim 32 and returns; the ring at the
+// return and the trim of the next launch are given; returns the report
+std::string run_return_trace(bool ring_at_return, uint32_t trim_back) {
+  auto model = mrt::make_reference_model(mrt::ModelOptions{});
+  mrt::PortSample sample;
+  for (uint64_t edge = 1; edge <= 200; ++edge) {
+    sample = mrt::PortSample{};
+    sample.cycle = edge;
+    sample.time_ps = edge * 2500;
+    sample.rst_n = edge > 5;
+    sample.trim.fill(32);
+    const bool out = edge >= 100 && edge < 120;
+    sample.ps_en = edge >= 10 ? (out ? 0x2u : 0x3u) : 0u;
+    const bool attempt = (edge >= 20 && edge < 40) || (edge >= 105 && edge < 112) || (ring_at_return && edge >= 105 && edge < 122);
+    sample.ring_en = attempt ? 1u : 0u;
+    const bool trial = edge >= 104 && edge < (ring_at_return ? 122u : 115u);
+    if (edge >= 45 && !trial) sample.trim[0] = edge >= 150 ? trim_back : 40;
+    sample.pwm = (edge >= 50 && edge < 70) || (edge >= 150 && edge < 170) ? 1u : 0u;
+    sample.launch = (edge >= 60 && edge < 62) || (edge >= 160 && edge < 162) ? 1u : 0u;
+    sample.eop = (edge >= 62 && edge < 65) || (edge >= 162 && edge < 165) ? 1u : 0u;
+    model->on_edge(sample);
+  }
+  std::ostringstream text;
+  model->report(text);
+  return text.str();
+}
+
 }  // namespace
 
 int main() {
@@ -902,6 +930,13 @@ int main() {
          "IRQ_STATUS.CAL_DONE stays clear after its clear");
   expect(run_cal_done_trace(true, true).find("FAIL irq_cal_done") != std::string::npos,
          "IRQ_STATUS.CAL_DONE set again with no new startup calibration is a miss");
+  std::printf("model self-test: fine-mode return\n");
+  expect(run_return_trace(false, 40).find("PASS fine_return") != std::string::npos,
+         "a phase back with its ring off launches on its last trim");
+  expect(run_return_trace(false, 32).find("FAIL fine_return") != std::string::npos,
+         "a launch back on the aborted attempt's code is a miss");
+  expect(run_return_trace(true, 40).find("FAIL fine_return") != std::string::npos,
+         "a fine-mode phase back in rotation with its ring on is a miss");
   std::printf("%d passed, %d failed\n", passes, failures);
   std::printf(failures == 0 ? "TEST PASSED\n" : "TEST FAILED\n");
   return failures == 0 ? 0 : 1;
