@@ -68,6 +68,10 @@ constexpr uint64_t kFullAttemptCycles = 9 * (4096 + 64);
 
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
 
+// The rail runs with its stages enabled, shown by a stage enable or, with
+// every phase out of rotation in REGULATE, by power good
+bool rail_running(const PortSample* sample) { return sample != nullptr && (sample->ps_en != 0 || sample->pgood); }
+
 int popcount(uint32_t word) { return __builtin_popcount(word); }
 
 std::string format(const char* pattern, ...) {
@@ -700,7 +704,7 @@ void Model::step(uint64_t edge) {
   LoopCycle loop_cycle;
   loop_cycle.sample_valid = sampled != nullptr && sampled->adc_valid && functional(cycle);
   loop_cycle.sample = sampled != nullptr ? sampled->adc_sample : 0;
-  loop_cycle.running = ahead != nullptr && ahead->ps_en != 0;
+  loop_cycle.running = rail_running(ahead);
   loop_cycle.regulate = now->pgood;
   if (edge >= 3) {
     const uint64_t past = edge - 3;
@@ -853,7 +857,7 @@ uint32_t Model::staying_in(uint64_t cycle) const {
 void Model::sequence(uint64_t edge, bool trigger) {
   const uint64_t cycle = edge;
   const PortSample* enables = sample(cycle + 1);
-  const bool running = enables != nullptr && enables->ps_en != 0;
+  const bool running = rail_running(enables);
   const bool request = pending_ || trigger;
   const bool boost = loop_.boost();
 
