@@ -61,8 +61,16 @@ constexpr int kSenseGroup = 2;
 constexpr uint64_t kSenseCommitLimit = 40;
 constexpr int kPendingZero = 1;
 constexpr int kPendingOne = 2;
+constexpr uint32_t kIrqCalDoneBit = 1u << 4;
+
+// A passing attempt holds its ring on for at least nine windows
+constexpr uint64_t kFullAttemptCycles = 9 * (4096 + 64);
 
 bool bit(uint32_t word, int index) { return ((word >> index) & 1u) != 0; }
+
+// The rail runs with its stages enabled, shown by a stage enable or, with
+// every phase out of rotation in REGULATE, by power good
+bool rail_running(const PortSample* sample) { return sample != nullptr && (sample->ps_en != 0 || sample->pgood); }
 
 int popcount(uint32_t word) { return __builtin_popcount(word); }
 
@@ -108,6 +116,7 @@ std::unique_ptr<ReferenceModel> make_reference_model(const ModelOptions& options
 Model::Model(const ModelOptions& options) : options_(options) {
   options_.lookahead = std::max(options_.lookahead, 4);
   trim_before_.fill(kTrimReset);
+  last_launch_trim_.fill(-1);
   reset_state();
 }
 
@@ -188,12 +197,18 @@ void Model::observe(const PortSample& now) {
     }
     trim_before_.fill(kTrimReset);
     ring_before_.fill(0);
+    return_watch_.fill(ReturnWatch{});
+    last_launch_trim_.fill(-1);
+    replica_since_launch_.fill(0);
+    replica_attempt_since_launch_.fill(false);
+    full_attempt_since_launch_.fill(false);
     first_attempt_end_ = 0;
     done_watch_.reset();
     ps_en_before_ = 0;
     return;
   }
   for (int phase = 0; phase < kNumPhases; ++phase) observe_phase(now, phase);
+  observe_returns(now);
   if ((ps_en_before_ & ~now.ps_en) != 0) done_watch_.start_cause(now.cycle - 1, "take-out");
   ps_en_before_ = now.ps_en;
   observe_trims(now);
@@ -294,6 +309,7 @@ void Model::observe_phase(const PortSample& now, int phase) {
         coarse_by_pulses_[phase] = false;
       }
     }
+    if (in_pulse) check_return_launch(phase, cycle, now.trim[phase]);
   }
 
   // New pulse
@@ -362,6 +378,10 @@ void Model::observe_trims(const PortSample& now) {
     if (ring && !bit(ring_before_[line], 0) && line < kNumPhases) {
       recalibrated_at_[line] = cycle;
       bad_run_[line] = 0;
+      ring_on_cycle_[line] = cycle;
+    }
+    if (!ring && bit(ring_before_[line], 0) && line < kNumPhases && cycle >= ring_on_cycle_[line] + kFullAttemptCycles) {
+      full_attempt_since_launch_[line] = true;
     }
     if (!ring && bit(ring_before_[line], 0) && line < kNumPhases) {
       attempt_end_[line] = cycle;
@@ -377,8 +397,73 @@ void Model::observe_trims(const PortSample& now) {
       checks_.trim_step.score(std::abs(step) <= 1, format("line %d fine: trim %u -> %u in cycle %llu", line,
                                                           trim_before_[line], trim, ull(cycle)));
     }
+
+    // The replica's steps are handed on to every phase, and its attempts are not
+    if (trim != trim_before_[line] && line == kNumLines - 1) {
+      const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
+      for (int phase = 0; phase < kNumPhases; ++phase) {
+        replica_since_launch_[phase] += step;
+        if (std::abs(step) > 1) replica_attempt_since_launch_[phase] = true;
+      }
+    }
+
+    // Back in rotation in fine mode, the trim moves one code at a time even while the ring runs
+    if (trim != trim_before_[line] && line < kNumPhases && return_watch_[line].back && !coarse_[line] &&
+        bit(now.ps_en, line)) {
+      const int step = static_cast<int>(trim) - static_cast<int>(trim_before_[line]);
+      checks_.fine_return.score(std::abs(step) <= 1,
+                                format("phase %d back in rotation in cycle %llu: trim %u -> %u in cycle %llu before "
+                                       "its first start",
+                                       line, ull(return_watch_[line].back_cycle), trim_before_[line], trim, ull(cycle)));
+    }
     trim_before_[line] = trim;
   }
+}
+
+void Model::observe_returns(const PortSample& now) {
+  const uint64_t cycle = now.cycle - 1;
+  for (int phase = 0; phase < kNumPhases; ++phase) {
+    const uint32_t mask = 1u << phase;
+    const bool others_before = (ps_en_before_ & ~mask) != 0;
+    const bool others_now = (now.ps_en & ~mask) != 0;
+    ReturnWatch& watch = return_watch_[phase];
+    if ((ps_en_before_ & mask) != 0 && (now.ps_en & mask) == 0) {
+      watch = ReturnWatch{};
+      watch.out = others_now;
+    } else if ((ps_en_before_ & mask) == 0 && (now.ps_en & mask) != 0) {
+      watch.back = watch.out && others_before;
+      watch.out = false;
+      watch.back_cycle = cycle;
+      watch.replica_at_return = replica_since_launch_[phase];
+      if (watch.back && !coarse_[phase]) {
+        checks_.fine_return.score(!bit(now.ring_en, phase),
+                                  format("phase %d back in rotation in fine mode in cycle %llu with its ring on, trim %u",
+                                         phase, ull(cycle), now.trim[phase]));
+      }
+    }
+  }
+}
+
+// The first launch back: the last launch's trim plus the replica's steps to
+// the return, or to the launch where a step came after the return
+void Model::check_return_launch(int phase, uint64_t cycle, uint32_t trim) {
+  ReturnWatch& watch = return_watch_[phase];
+  if (watch.back && !coarse_[phase] && last_launch_trim_[phase] >= 0 && !full_attempt_since_launch_[phase] &&
+      !replica_attempt_since_launch_[phase]) {
+    const int first = std::clamp(last_launch_trim_[phase] + watch.replica_at_return, 0, 63);
+    const int last = std::clamp(last_launch_trim_[phase] + replica_since_launch_[phase], 0, 63);
+    const int seen = static_cast<int>(trim);
+    checks_.fine_return.score(seen >= std::min(first, last) && seen <= std::max(first, last),
+                              format("phase %d back in rotation in cycle %llu launched in cycle %llu on trim %d, "
+                                     "expected %d (last launch on %d, replica %+d since)",
+                                     phase, ull(watch.back_cycle), ull(cycle), seen, first, last_launch_trim_[phase],
+                                     watch.replica_at_return));
+  }
+  watch.back = false;
+  last_launch_trim_[phase] = static_cast<int>(trim);
+  replica_since_launch_[phase] = 0;
+  replica_attempt_since_launch_[phase] = false;
+  full_attempt_since_launch_[phase] = false;
 }
 
 // Timing mode
@@ -539,6 +624,9 @@ void Model::reset_state() {
   shed_watch_.reset();
   pending_history_.clear();
   ss_done_ = false;
+  cal_done_ = 0;
+  irq_cal_done_ = 0;
+  irq_cleared_in_calibrate_ = false;
   table_valid_.fill(false);
   count_valid_.fill(false);
 }
@@ -576,6 +664,8 @@ void Model::step(uint64_t edge) {
     setup_edge_ = 0;
     boost_history_.record(edge, 0);
     boost_armed_history_.record(edge, 1);
+    cal_done_history_.record(edge, 0);
+    irq_cal_done_history_.record(edge, 0);
     return;
   }
   const uint64_t cycle = edge - 1;
@@ -614,7 +704,7 @@ void Model::step(uint64_t edge) {
   LoopCycle loop_cycle;
   loop_cycle.sample_valid = sampled != nullptr && sampled->adc_valid && functional(cycle);
   loop_cycle.sample = sampled != nullptr ? sampled->adc_sample : 0;
-  loop_cycle.running = ahead != nullptr && ahead->ps_en != 0;
+  loop_cycle.running = rail_running(ahead);
   loop_cycle.regulate = now->pgood;
   if (edge >= 3) {
     const uint64_t past = edge - 3;
@@ -767,7 +857,7 @@ uint32_t Model::staying_in(uint64_t cycle) const {
 void Model::sequence(uint64_t edge, bool trigger) {
   const uint64_t cycle = edge;
   const PortSample* enables = sample(cycle + 1);
-  const bool running = enables != nullptr && enables->ps_en != 0;
+  const bool running = rail_running(enables);
   const bool request = pending_ || trigger;
   const bool boost = loop_.boost();
 
@@ -1001,6 +1091,9 @@ void Model::apb(uint64_t edge) {
     if (address == reg::kCalCtrl && !error && (now->pwdata & reg::kCalStartBit) != 0 && (now->pstrb & 4u) != 0) {
       done_watch_.start_cause(edge, "START");
     }
+    if (address == reg::kIrqStatus && !error && (now->pwdata & kIrqCalDoneBit) != 0 && (now->pstrb & 1u) != 0) {
+      clear_irq_cal_done(edge);
+    }
     if (registers_.commit_written()) {
       commit_edge_ = edge;
       registers_.clear_commit_written();
@@ -1072,6 +1165,14 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
     checks_.status_boost_armed.score(
         any_cycle([&](uint64_t cycle) { return (boost_armed_history_.at(cycle + 1) != 0) == armed; }),
         format("STATUS.BOOST_ARMED %d at edge %llu, model %d", armed, ull(edge), loop_.boost_armed()));
+    const uint32_t cal_done = (data >> 7) & 1u;
+    checks_.status_cal_done.score(any_cycle([&](uint64_t cycle) {
+                                    const uint32_t expected = cal_done_history_.at(cycle + 1);
+                                    return expected == kCalDoneEither || expected == cal_done;
+                                  }),
+                                  format("STATUS.CAL_DONE %u at edge %llu, model %s (rail %s)", cal_done, ull(edge),
+                                         cal_done_ == kCalDoneEither ? "either" : cal_done_ ? "1" : "0",
+                                         rail_state_name(rail_)));
     const bool pending = (data >> 4) & 1u;
     const int wanted = pending ? kPendingOne : kPendingZero;
     bool agree = (pending_allowed() & wanted) != 0;
@@ -1124,6 +1225,17 @@ void Model::check_read(uint64_t edge, uint32_t address, uint32_t data) {
         enter(seen, edge, "STATUS read");
       }
     }
+    return;
+  }
+  if (address == reg::kIrqStatus) {
+    const uint32_t seen = (data & kIrqCalDoneBit) != 0 ? 1u : 0u;
+    checks_.irq_cal_done.score(any_cycle([&](uint64_t cycle) {
+                                 const uint32_t expected = irq_cal_done_history_.at(cycle + 1);
+                                 return expected == kCalDoneEither || expected == seen;
+                               }),
+                               format("IRQ_STATUS.CAL_DONE %u at edge %llu, model %s (rail %s)", seen, ull(edge),
+                                      irq_cal_done_ == kCalDoneEither ? "either" : irq_cal_done_ ? "1" : "0",
+                                      rail_state_name(rail_)));
     return;
   }
   if (address == reg::kRefStatus) {
@@ -1285,6 +1397,17 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
     softstart_exact_ = false;
     softstart_counted_ = false;
   }
+
+  // CAL_DONE holds from the end of the startup calibration to the next OFF,
+  // and the interrupt sets once at that end
+  if (state == RailState::kOff) {
+    set_cal_done(cycle, 0, irq_cal_done_);
+  } else if (state == RailState::kCalibrate) {
+    irq_cleared_in_calibrate_ = false;
+    set_cal_done(cycle, kCalDoneEither, irq_cal_done_ == 1 ? 1 : kCalDoneEither);
+  } else if (state == RailState::kSoftstart && rail_ == RailState::kCalibrate) {
+    set_cal_done(cycle, 1, irq_cleared_in_calibrate_ ? kCalDoneEither : 1);
+  }
   rail_ = state;
   rail_since_ = cycle;
   if (state == RailState::kSoftstart) {
@@ -1295,6 +1418,23 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
   if (state == RailState::kRegulate) {
     regulated_ever_ = true;
     pgood_entry_open_ = true;
+  }
+}
+
+void Model::set_cal_done(uint64_t cycle, uint32_t status, uint32_t irq) {
+  cal_done_ = status;
+  irq_cal_done_ = irq;
+  cal_done_history_.record(cycle, status);
+  irq_cal_done_history_.record(cycle, irq);
+}
+
+// A clear during CALIBRATE may come before or after the end, which sets the bit again
+void Model::clear_irq_cal_done(uint64_t edge) {
+  if (rail_ == RailState::kCalibrate) {
+    irq_cleared_in_calibrate_ = true;
+    set_cal_done(edge, cal_done_, kCalDoneEither);
+  } else {
+    set_cal_done(edge, cal_done_, 0);
   }
 }
 
@@ -1731,7 +1871,8 @@ int Model::report(std::ostream& out) {
                         &checks_.tap_hold,      &checks_.ref_status,      &checks_.telemetry,
                         &checks_.cal_status,    &checks_.parameters,      &checks_.cause_log,
                         &checks_.shed_decision, &checks_.status_boost, &checks_.status_boost_armed,
-                        &checks_.protection,    &checks_.restart_count};
+                        &checks_.protection,    &checks_.restart_count,   &checks_.status_cal_done,
+                        &checks_.irq_cal_done,    &checks_.fine_return};
   for (const Check* check : all) {
     const bool needed = required.count(check->name()) != 0;
     if (check->scored() == 0 && check->misses() == 0 && !needed) {
