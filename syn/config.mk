@@ -25,6 +25,7 @@ export PLACE_DENSITY = 0.60
 
 # Hooks
 export PRE_FLOORPLAN_TCL = $(MRT_SYN_DIR)/pnr_floorplan.tcl
+export PRE_IO_PLACEMENT_TCL = $(MRT_SYN_DIR)/pnr_pins.tcl
 
 # Repair
 export HOLD_SLACK_MARGIN = 20

@@ -73,3 +73,45 @@ set_false_path -from [get_ports dl_eop_i*] -to [all_registers -data_pins]
 set eop_gate_max 200
 set_max_delay [expr {$eop_gate_max + $in_max + $out_max}] \
   -from [get_ports dl_eop_i*] -to [get_ports ps_pwm_o*]
+
+# Edges of the fine on-time
+# A fine pulse runs from the PWM rise (pulse_q to ps_pwm_o) to the fall that
+# follows the launch (launch_q to dl_launch_o), the line and the gate, so the
+# launch path minus the PWM-rise path adds to every on-time. Two checks per
+# phase hold that difference, clock skew included, between -20 and +10 ps at
+# each corner, so it moves by at most 30 ps (0.19 fine LSB) between corners,
+# because one offset per phase cannot follow a corner.
+set skew_min -20
+set skew_max 10
+
+# Both paths also stay between 30 and 450 ps after the edge at clk_i, clock
+# tree included, far inside the output budget.
+set edge_min 30
+set edge_max 450
+
+# Cut the arcs that cannot raise ps_pwm_o
+# Armed falls and the line's end of pulse falls only after the pulse flop has
+# cleared, so neither raises PWM. They are cut because the skew checks take the
+# latest rise of ps_pwm_o and would otherwise measure these arcs.
+set_false_path -fall_from [get_ports dl_eop_i*] -rise_to [get_ports ps_pwm_o*]
+
+set phase_count [llength [get_ports ps_pwm_o*]]
+for {set phase 0} {$phase < $phase_count} {incr phase} {
+  set pwm_port [get_ports "ps_pwm_o\[$phase\]"]
+  set launch_port [get_ports "dl_launch_o\[$phase\]"]
+  set pulse_flop [get_cells [format {*g_phase\[%d\]*pulse_q*} $phase]]
+  set launch_flop [get_cells [format {*g_phase\[%d\]*launch_q*} $phase]]
+  set armed_flop [get_cells [format {*g_phase\[%d\]*armed_q*} $phase]]
+
+  set_false_path -from $armed_flop -rise_to $pwm_port
+
+  # Bound both edge paths, port delays added back
+  set_max_delay [expr {$edge_max + $out_max}] -from $pulse_flop -rise_to $pwm_port
+  set_min_delay [expr {$edge_min + $out_min}] -from $pulse_flop -rise_to $pwm_port
+  set_max_delay [expr {$edge_max + $out_max}] -from $launch_flop -rise_to $launch_port
+  set_min_delay [expr {$edge_min + $out_min}] -from $launch_flop -rise_to $launch_port
+
+  # Bound the launch against the PWM rise
+  set_data_check -rise_from $pwm_port -rise_to $launch_port -setup [expr {-$skew_max}]
+  set_data_check -rise_from $launch_port -rise_to $pwm_port -setup $skew_min
+}
