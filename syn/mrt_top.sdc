@@ -77,12 +77,16 @@ set_max_delay [expr {$eop_gate_max + $in_max + $out_max}] \
 # Edges of the fine on-time
 # A fine pulse runs from the PWM rise (pulse_q to ps_pwm_o) to the fall that
 # follows the launch (launch_q to dl_launch_o), the line and the gate, so the
-# launch path minus the PWM-rise path adds to every on-time. Two checks per
-# phase hold that difference, clock skew included, between -20 and +10 ps at
-# each corner, so it moves by at most 30 ps (0.19 fine LSB) between corners,
-# because one offset per phase cannot follow a corner.
-set skew_min -20
-set skew_max 10
+# launch path minus the PWM-rise path adds to every on-time, and one offset per
+# phase cannot follow it from corner to corner. Two checks per phase hold that
+# difference, clock skew included, between -30 and 0 ps at each corner, so it
+# moves by at most 30 ps (0.19 fine LSB) between corners. The window sits below
+# zero because the PWM rise passes the gate cell, which is slower than the
+# launch inverter (8 to 17 ps in the synthesized netlist). The layout's timer
+# does not evaluate set_data_check, so syn/pnr_signoff.tcl reads skew_min and
+# skew_max from this file by name and measures every phase against them.
+set skew_min -30
+set skew_max 0
 
 # Both paths also stay between 30 and 450 ps after the edge at clk_i, clock
 # tree included, far inside the output budget.

@@ -23,6 +23,67 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Record the skew window of the constraints
+# The layout's timing does not evaluate set_data_check, so the window is read
+# from the constraint file and each phase is measured against it here.
+set skew_limits none
+if {[file readable $::env(SDC_FILE)]} {
+  set constraint_file [open $::env(SDC_FILE)]
+  set constraint_text [read $constraint_file]
+  close $constraint_file
+  if {[regexp -line {^set skew_min (\S+)$} $constraint_text -> skew_min]
+      && [regexp -line {^set skew_max (\S+)$} $constraint_text -> skew_max]} {
+    set skew_limits "$skew_min $skew_max"
+  }
+}
+puts $signoff "skew limits $skew_limits"
+
+# Find the latest path of one edge, with the worst slack of its bounds
+proc edge_path {corner args} {
+  set late [find_timing_paths -path_delay max -scenes $corner {*}$args]
+  set early [find_timing_paths -path_delay min -scenes $corner {*}$args]
+  if {[llength $late] == 0 || [llength $early] == 0} {
+    return {}
+  }
+  set late [lindex $late 0]
+  set early [lindex $early 0]
+  return [list [$late path] [expr {min([$late slack], [$early slack])}]]
+}
+
+# Record the edge paths of every fine pulse
+# Each figure is the latest arrival at the port after the clock edge at clk_i,
+# clock tree included, with the port delays left out. The gate figure is the
+# end-of-pulse rise to the PWM fall alone.
+set phases [llength [get_ports ps_pwm_o*]]
+foreach corner $::env(CORNERS) {
+  for {set phase 0} {$phase < $phases} {incr phase} {
+    set pwm_port [get_ports "ps_pwm_o\[$phase\]"]
+    set launch_port [get_ports "dl_launch_o\[$phase\]"]
+    set eop_port [get_ports "dl_eop_i\[$phase\]"]
+    set pulse_flop [get_cells [format {*g_phase\[%d\]*pulse_q*} $phase]]
+    set launch_flop [get_cells [format {*g_phase\[%d\]*launch_q*} $phase]]
+
+    set pwm [edge_path $corner -from $pulse_flop -rise_to $pwm_port]
+    set launch [edge_path $corner -from $launch_flop -rise_to $launch_port]
+    set gate_ends [find_timing_paths -path_delay max -scenes $corner \
+      -rise_from $eop_port -fall_to $pwm_port]
+    if {[llength $pwm] == 0 || [llength $launch] == 0 || [llength $gate_ends] == 0} {
+      puts $signoff [format "pulse %s %d none" $corner $phase]
+      continue
+    }
+
+    set pwm_delay [[lindex $pwm 0] arrival]
+    set launch_delay [[lindex $launch 0] arrival]
+    set gate_path [[lindex $gate_ends 0] path]
+    set gate_delay [expr {[$gate_path arrival] - [[$gate_path start_path] arrival]}]
+    set slack [expr {min([lindex $pwm 1], [lindex $launch 1])}]
+    puts $signoff [format "pulse %s %d pwm %s launch %s skew %s gate %s slack %s" \
+      $corner $phase [sta::format_time $pwm_delay 2] [sta::format_time $launch_delay 2] \
+      [sta::format_time [expr {$launch_delay - $pwm_delay}] 2] \
+      [sta::format_time $gate_delay 2] [sta::format_time $slack 2]]
+  }
+}
+
 close $signoff
 puts "Sign-off figures written to $signoff_file"
 
