@@ -12,6 +12,8 @@ DRC_REPORT = "5_route_drc.rpt"
 ROUTE_METRICS = "5_2_route.json"
 DRC_METRIC = "detailedroute__route__drc_errors"
 NUMBER = re.compile(r"^[-+]?(\d+(\.\d*)?|\.\d+)([eE][-+]?\d+)?$")
+PULSE_FIELDS = ("pwm", "launch", "skew", "gate", "slack")
+FINE_LSB_PS = 156.25
 
 
 class Check:
@@ -31,8 +33,11 @@ class Check:
 def read_signoff(path, check):
     routed = None
     slacks = {}
+    skew_limits = None
+    pulses = {}
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         words = raw.split()
+        where = f"{path.name}:{number}"
         if not words:
             continue
         if len(words) == 2 and words[0] == "routed" and routed is None:
@@ -40,11 +45,88 @@ def read_signoff(path, check):
         elif len(words) == 4 and words[0] == "corner" and words[2] in ("setup", "hold"):
             key = (words[1], words[2])
             if key in slacks:
-                check.fail(f"{path.name}:{number}: second {words[2]} figure of corner {words[1]}")
+                check.fail(f"{where}: second {words[2]} figure of corner {words[1]}")
             slacks[key] = words[3]
+        elif words[:2] == ["skew", "limits"] and skew_limits is None:
+            skew_limits = read_limits(words[2:], where, check)
+        elif words[0] == "pulse" and len(words) >= 3:
+            figures = read_pulse(words, where, check)
+            key = (words[1], words[2])
+            if key in pulses:
+                check.fail(f"{where}: second pulse line of corner {words[1]}, phase {words[2]}")
+            elif figures is not None:
+                pulses[key] = figures
         else:
-            check.fail(f"{path.name}:{number}: line not understood: {raw.strip()!r}")
-    return routed, slacks
+            check.fail(f"{where}: line not understood: {raw.strip()!r}")
+    return routed, slacks, skew_limits, pulses
+
+
+def read_limits(words, where, check):
+    if len(words) != 2 or not all(NUMBER.match(word) for word in words):
+        check.fail(f"{where}: skew limits not understood: {' '.join(words)!r}")
+        return None
+    low, high = (float(word) for word in words)
+    if low > high:
+        check.fail(f"{where}: skew limits {low} and {high} are in the wrong order")
+        return None
+    return low, high
+
+
+def read_pulse(words, where, check):
+    # pulse CORNER PHASE pwm X launch X skew X gate X slack X
+    pairs = words[3:]
+    names = tuple(pairs[0::2])
+    values = pairs[1::2]
+    if (not words[2].isdigit() or names != PULSE_FIELDS or len(values) != len(names)
+            or not all(NUMBER.match(value) for value in values)):
+        check.fail(f"{where}: pulse line not understood: {' '.join(words)!r}")
+        return None
+    return dict(zip(names, (float(value) for value in values)))
+
+
+def check_pulses(pulses, skew_limits, corners, phases, check):
+    known = {name for _, name in corners}
+    for name, phase in sorted(pulses):
+        if name not in known or int(phase) >= phases:
+            check.fail(f"pulse figures of corner {name}, phase {phase} were not asked for")
+    if phases == 0:
+        return
+    if skew_limits is None:
+        check.fail("skew limits are missing")
+        return
+    low, high = skew_limits
+    print(f"pnr: skew window {low:.2f} to {high:.2f} ps")
+
+    # Check every phase at every corner
+    terms = {}
+    for label, name in corners:
+        for phase in range(phases):
+            figures = pulses.get((name, str(phase)))
+            title = f"phase {phase} at the {label} corner ({name})"
+            if figures is None:
+                check.fail(f"{title}: pulse figures missing")
+                continue
+            skew = figures["skew"]
+            check.report(f"{title}: PWM rise {figures['pwm']:.2f} ps, launch "
+                         f"{figures['launch']:.2f} ps, skew", f"{skew:.2f} ps",
+                         low <= skew <= high)
+            difference = figures["launch"] - figures["pwm"]
+            if abs(difference - skew) > 0.015:
+                check.fail(f"{title}: skew {skew:.2f} ps is not launch minus PWM rise "
+                           f"({difference:.2f} ps)")
+            check.report(f"{title}: gate {figures['gate']:.2f} ps, worst slack of the edge "
+                         "bounds", f"{figures['slack']:.2f} ps", figures["slack"] >= 0.0)
+            terms.setdefault(phase, []).append((skew, figures["gate"]))
+
+    # Give the worst corner spread of the skew and of the on-time term
+    complete = [values for values in terms.values() if len(values) == len(corners)]
+    if len(corners) > 1 and len(complete) == phases:
+        for title, part in (("skew", lambda skew, gate: skew),
+                            ("skew plus gate", lambda skew, gate: skew + gate)):
+            worst = max(max(part(*value) for value in values) - min(part(*value) for value in values)
+                        for values in complete)
+            print(f"pnr: worst spread between corners of the {title}: {worst:.2f} ps, "
+                  f"{worst / FINE_LSB_PS:.3f} fine LSB")
 
 
 def count_drc_violations(path, check):
@@ -67,6 +149,8 @@ def main():
     parser.add_argument("--logs", type=Path, required=True, help="the flow's logs folder")
     parser.add_argument("--corner", action="append", required=True, metavar="LABEL=NAME",
                         help="a corner to check, such as slow=WC; give every corner")
+    parser.add_argument("--phases", type=int, default=0,
+                        help="phases whose pulse edges the report must give")
     args = parser.parse_args()
 
     check = Check()
@@ -80,9 +164,9 @@ def main():
     # Read the sign-off figures
     signoff_path = args.reports / SIGNOFF_REPORT
     print(f"pnr: reading {signoff_path}")
-    routed, slacks = (None, {})
+    routed, slacks, skew_limits, pulses = (None, {}, None, {})
     if signoff_path.is_file():
-        routed, slacks = read_signoff(signoff_path, check)
+        routed, slacks, skew_limits, pulses = read_signoff(signoff_path, check)
     else:
         check.fail(f"{signoff_path} is missing")
 
@@ -107,6 +191,9 @@ def main():
     for name, kind in sorted(slacks):
         if name not in known:
             check.fail(f"corner {name} is in the report but was not asked for")
+
+    # Check the pulse edges of every phase
+    check_pulses(pulses, skew_limits, corners, args.phases, check)
 
     # Count the router's DRC violations
     drc_path = args.reports / DRC_REPORT
