@@ -21,6 +21,9 @@ ROUTED_NETLIST := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
 # Corners of syn/config.mk, by the names that the layout reports give them
 LAYOUT_CORNERS := slow=WC fast=BC
 
+# Phases whose pulse edges the sign-off report of mrt_top must give
+PULSE_PHASES := 8
+
 # ASAP7 slow corner, regular threshold voltage; the first file sets the units
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
@@ -115,7 +118,8 @@ pnr: synth
 	  > $(PNR_DIR).log 2>&1 \
 	  || { tail -n 60 $(PNR_DIR).log; echo "pnr: FAILED, see $(PNR_DIR).log"; exit 1; }
 	@python3 $(LAYOUT_REPORT) --reports $(PNR_DIR)/reports/asap7/$(TOP)/base \
-	  --logs $(PNR_DIR)/logs/asap7/$(TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS))
+	  --logs $(PNR_DIR)/logs/asap7/$(TOP)/base $(addprefix --corner ,$(LAYOUT_CORNERS)) \
+	  --phases $(PULSE_PHASES)
 	@sed 's/^/pnr: pulse gate delay in ps, /' $(PNR_DIR)/reports/asap7/$(TOP)/base/6_pulse_gate.rpt
 	@python3 $(PULSE_GATE_CHECK) --allow-buffers --netlist $(ROUTED_NETLIST) $(addprefix --lib ,$(SLOW_LIBS))
 	@$(MAKE) --no-print-directory pnr-equiv
