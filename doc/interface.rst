@@ -187,7 +187,10 @@ Ports
 
 Every output except ``ps_pwm_o`` comes straight from a flop. ``ps_pwm_o[p]``
 is formed by the pulse gate as ``pulse & ~(eop & armed)``, so its falling edge
-in fine mode follows ``dl_eop_i[p]`` without a clock.
+in fine mode follows ``dl_eop_i[p]`` without a clock. Measured from the same
+clock edge, the rise of ``dl_launch_o[p]`` comes 0 to 30 ps before the rise of
+``ps_pwm_o[p]`` at every corner, so this skew moves a fine on-time by less than
+0.2 fine LSB between corners.
 
 Register interface
 ------------------
