@@ -25,10 +25,12 @@ foreach corner $::env(CORNERS) {
 
 # Record the skew window of the constraints
 # The layout's timing does not evaluate set_data_check, so the window is read
-# from the constraint file and each phase is measured against it here.
+# from the constraint file beside this script and each phase is measured
+# against it here. The flow clears SDC_FILE before this stage.
 set skew_limits none
-if {[file readable $::env(SDC_FILE)]} {
-  set constraint_file [open $::env(SDC_FILE)]
+set constraint_path [file join [file dirname [info script]] mrt_top.sdc]
+if {[file readable $constraint_path]} {
+  set constraint_file [open $constraint_path]
   set constraint_text [read $constraint_file]
   close $constraint_file
   if {[regexp -line {^set skew_min (\S+)$} $constraint_text -> skew_min]
