@@ -116,6 +116,10 @@ for {set phase 0} {$phase < $phase_count} {incr phase} {
   set_min_delay [expr {$edge_min + $out_min}] -from $launch_flop -rise_to $launch_port
 
   # Bound the launch against the PWM rise
-  set_data_check -rise_from $pwm_port -rise_to $launch_port -setup [expr {-$skew_max}]
-  set_data_check -rise_from $launch_port -rise_to $pwm_port -setup $skew_min
+  # Synthesis splits the pulse gate into two cells to meet these checks, so
+  # they are left out of synthesis, which keeps the gate one cell.
+  if {![info exists ::env(MRT_STAGE)] || $::env(MRT_STAGE) ne "synth"} {
+    set_data_check -rise_from $pwm_port -rise_to $launch_port -setup [expr {-$skew_max}]
+    set_data_check -rise_from $launch_port -rise_to $pwm_port -setup $skew_min
+  }
 }
