@@ -106,6 +106,11 @@ for {set phase 0} {$phase < $phase_count} {incr phase} {
   set pulse_flop [get_cells [format {*g_phase\[%d\]*pulse_q*} $phase]]
   set launch_flop [get_cells [format {*g_phase\[%d\]*launch_q*} $phase]]
   set armed_flop [get_cells [format {*g_phase\[%d\]*armed_q*} $phase]]
+  foreach flop [list $pulse_flop $launch_flop $armed_flop] {
+    if {[llength $flop] != 1} {
+      error "phase $phase: the pulse, launch and armed flops must match one cell each"
+    }
+  }
 
   set_false_path -from $armed_flop -rise_to $pwm_port
 

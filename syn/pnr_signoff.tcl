@@ -65,6 +65,11 @@ foreach corner $::env(CORNERS) {
     set pulse_flop [get_cells [format {*g_phase\[%d\]*pulse_q*} $phase]]
     set launch_flop [get_cells [format {*g_phase\[%d\]*launch_q*} $phase]]
 
+    if {[llength $pulse_flop] != 1 || [llength $launch_flop] != 1} {
+      puts $signoff [format "pulse %s %d none" $corner $phase]
+      continue
+    }
+
     set pwm [edge_path $corner -from $pulse_flop -rise_to $pwm_port]
     set launch [edge_path $corner -from $launch_flop -rise_to $launch_port]
     set gate_ends [find_timing_paths -path_delay max -scenes $corner \
