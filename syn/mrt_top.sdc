@@ -103,22 +103,23 @@ set phase_count [llength [get_ports ps_pwm_o*]]
 for {set phase 0} {$phase < $phase_count} {incr phase} {
   set pwm_port [get_ports "ps_pwm_o\[$phase\]"]
   set launch_port [get_ports "dl_launch_o\[$phase\]"]
-  set pulse_flop [get_cells [format {*g_phase\[%d\]*pulse_q*} $phase]]
-  set launch_flop [get_cells [format {*g_phase\[%d\]*launch_q*} $phase]]
-  set armed_flop [get_cells [format {*g_phase\[%d\]*armed_q*} $phase]]
-  foreach flop [list $pulse_flop $launch_flop $armed_flop] {
-    if {[llength $flop] != 1} {
-      error "phase $phase: the pulse, launch and armed flops must match one cell each"
+  # Take the flops by their clock pins, because the flow names tie cells after them
+  set pulse_clock [get_pins [format {*g_phase\[%d\]*pulse_q*/CLK} $phase]]
+  set launch_clock [get_pins [format {*g_phase\[%d\]*launch_q*/CLK} $phase]]
+  set armed_clock [get_pins [format {*g_phase\[%d\]*armed_q*/CLK} $phase]]
+  foreach clock_pin [list $pulse_clock $launch_clock $armed_clock] {
+    if {[llength $clock_pin] != 1} {
+      error "phase $phase: the pulse, launch and armed flops must match one clock pin each"
     }
   }
 
-  set_false_path -from $armed_flop -rise_to $pwm_port
+  set_false_path -from $armed_clock -rise_to $pwm_port
 
   # Bound both edge paths, port delays added back
-  set_max_delay [expr {$edge_max + $out_max}] -from $pulse_flop -rise_to $pwm_port
-  set_min_delay [expr {$edge_min + $out_min}] -from $pulse_flop -rise_to $pwm_port
-  set_max_delay [expr {$edge_max + $out_max}] -from $launch_flop -rise_to $launch_port
-  set_min_delay [expr {$edge_min + $out_min}] -from $launch_flop -rise_to $launch_port
+  set_max_delay [expr {$edge_max + $out_max}] -from $pulse_clock -rise_to $pwm_port
+  set_min_delay [expr {$edge_min + $out_min}] -from $pulse_clock -rise_to $pwm_port
+  set_max_delay [expr {$edge_max + $out_max}] -from $launch_clock -rise_to $launch_port
+  set_min_delay [expr {$edge_min + $out_min}] -from $launch_clock -rise_to $launch_port
 
   # Bound the launch against the PWM rise
   # Synthesis splits the pulse gate into two cells to meet these checks, so

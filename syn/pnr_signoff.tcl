@@ -62,16 +62,16 @@ foreach corner $::env(CORNERS) {
     set pwm_port [get_ports "ps_pwm_o\[$phase\]"]
     set launch_port [get_ports "dl_launch_o\[$phase\]"]
     set eop_port [get_ports "dl_eop_i\[$phase\]"]
-    set pulse_flop [get_cells [format {*g_phase\[%d\]*pulse_q*} $phase]]
-    set launch_flop [get_cells [format {*g_phase\[%d\]*launch_q*} $phase]]
+    set pulse_clock [get_pins [format {*g_phase\[%d\]*pulse_q*/CLK} $phase]]
+    set launch_clock [get_pins [format {*g_phase\[%d\]*launch_q*/CLK} $phase]]
 
-    if {[llength $pulse_flop] != 1 || [llength $launch_flop] != 1} {
+    if {[llength $pulse_clock] != 1 || [llength $launch_clock] != 1} {
       puts $signoff [format "pulse %s %d none" $corner $phase]
       continue
     }
 
-    set pwm [edge_path $corner -from $pulse_flop -rise_to $pwm_port]
-    set launch [edge_path $corner -from $launch_flop -rise_to $launch_port]
+    set pwm [edge_path $corner -from $pulse_clock -rise_to $pwm_port]
+    set launch [edge_path $corner -from $launch_clock -rise_to $launch_port]
     set gate_ends [find_timing_paths -path_delay max -scenes $corner \
       -rise_from $eop_port -fall_to $pwm_port]
     if {[llength $pwm] == 0 || [llength $launch] == 0 || [llength $gate_ends] == 0} {
