@@ -103,6 +103,7 @@ set phase_count [llength [get_ports ps_pwm_o*]]
 for {set phase 0} {$phase < $phase_count} {incr phase} {
   set pwm_port [get_ports "ps_pwm_o\[$phase\]"]
   set launch_port [get_ports "dl_launch_o\[$phase\]"]
+
   # Take the flops by their clock pins, because the flow names tie cells after them
   set pulse_clock [get_pins [format {*g_phase\[%d\]*pulse_q*/CLK} $phase]]
   set launch_clock [get_pins [format {*g_phase\[%d\]*launch_q*/CLK} $phase]]
