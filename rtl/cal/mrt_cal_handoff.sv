@@ -5,6 +5,7 @@ module mrt_cal_handoff
 (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             sar_launch_i,
     input  logic             sar_req_i,
     input  logic [TrimW-1:0] sar_code_i,
     input  logic             pass_i,
@@ -58,7 +59,7 @@ module mrt_cal_handoff
   logic                     apply_up;
   logic                     apply_down;
   logic                     apply_move;
-  logic                     trim_written;
+  logic                     line_free;
   logic                     placed_q;
   logic                     return_slot;
 
@@ -189,8 +190,11 @@ module mrt_cal_handoff
   end
 
   // Report the line ready
-  assign trim_written = !restore_pending_q && !(sar_req_i && (trim_q != sar_code_i));
-  assign ready_o = !ring_en_i && !eop_level_i && (queue_q == '0) && trim_written;
+  // An attempt holds the line from the cycle it is launched to its result or
+  // abort, so a returning phase in fine mode waits for the restore instead of
+  // entering rotation on a trial code.
+  assign line_free = !sar_launch_i && !sar_req_i && !restore_pending_q;
+  assign ready_o = !ring_en_i && !eop_level_i && (queue_q == '0) && line_free;
   assign trim_o = trim_q;
 
 endmodule
