@@ -158,6 +158,15 @@ module mrt_cal_chk
     )))
     else $error("phase %0d: attempt wrote the trim of a fine-mode phase in rotation", phase);
 
+    fine_entry_line_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fault_ctrl_i.fine_mode[phase] && chk_rotation[phase] && !$past(
+        chk_rotation[phase]
+    )) |-> !$past(
+        cal_status_o.busy[phase]
+    ))
+    else $error("phase %0d: entered rotation in fine mode while an attempt held its line", phase);
+
     ready_ring_off :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         cal_ready_o.ready[phase] |-> (!dl_ring_en_o[phase] && !ontime_out_i.eop_level[phase]))

@@ -28,6 +28,7 @@ bind mrt_cal_sar mrt_cal_sar_chk u_mrt_cal_sar_chk (
 bind mrt_cal_handoff mrt_cal_handoff_chk u_mrt_cal_handoff_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .sar_launch_i(sar_launch_i),
     .sar_req_i   (sar_req_i),
     .sar_code_i  (sar_code_i),
     .pass_i      (pass_i),
@@ -44,5 +45,6 @@ bind mrt_cal_handoff mrt_cal_handoff_chk u_mrt_cal_handoff_chk (
     .ring_en_i   (ring_en_i),
     .eop_level_i (eop_level_i),
     .trim_o      (trim_o),
-    .ready_o     (ready_o)
+    .ready_o     (ready_o),
+    .good_trim_i (good_trim_q)
 );

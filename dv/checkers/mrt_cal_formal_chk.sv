@@ -302,6 +302,7 @@ module mrt_cal_handoff_chk
 (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             sar_launch_i,
     input logic             sar_req_i,
     input logic [TrimW-1:0] sar_code_i,
     input logic             pass_i,
@@ -318,7 +319,8 @@ module mrt_cal_handoff_chk
     input logic             ring_en_i,
     input logic             eop_level_i,
     input logic [TrimW-1:0] trim_o,
-    input logic             ready_o
+    input logic             ready_o,
+    input logic [TrimW-1:0] good_trim_i
 );
 
   localparam int unsigned SumW = TrimW + 2;
@@ -411,6 +413,20 @@ module mrt_cal_handoff_chk
   ready_ring_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |-> (!ring_en_i && !eop_level_i))
   else $error("line ready with the ring on or end of pulse high");
+
+  ready_line_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |-> (!sar_req_i && !sar_launch_i))
+  else $error("line ready while an attempt holds it");
+
+  // A phase in rotation in fine mode carries its last good trim with the
+  // deltas applied since, never a trial code or a trim awaiting its restore
+  fine_rotation_good_trim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (active_i && fine_i && abort_keep_i) |-> (trim_o == good_trim_i))
+  else
+    $error(
+        "fine-mode trim %0d in rotation differs from the last good trim %0d", trim_o, good_trim_i
+    );
 
   drained_sum :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,6 +5,7 @@ module mrt_cal_handoff_props
 (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             sar_launch_i,
     input logic             sar_req_i,
     input logic [TrimW-1:0] sar_code_i,
     input logic             pass_i,
@@ -57,6 +58,7 @@ module mrt_cal_handoff_props
   mrt_cal_handoff u_handoff (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .sar_launch_i(sar_launch_i),
       .sar_req_i   (sar_req_i),
       .sar_code_i  (sar_code_i),
       .pass_i      (pass_i),
@@ -216,6 +218,8 @@ module mrt_cal_handoff_props
     end
     if (rst_ni) begin
       ready_ring_off : assert (!ready || (!ring_en_i && !eop_level_i));
+      ready_line_free : assert (!ready || (!sar_req_i && !sar_launch_i));
+      ready_on_sum : assert (!(ready && sum_valid_q) || (trim == TrimW'(sum_q)));
       drained_sum :
       assert (!(ready && !active_i && !sar_req_i && sum_valid_q) || (trim == TrimW'(sum_q)));
     end
