@@ -975,6 +975,53 @@ std::vector<Case> build_cases() {
                     ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 6 returned out of fine mode");
                   }});
 
+  // Return of a fine-mode phase in the cycles around its attempt's launch and first code
+  list.push_back({"add_at_first_code", 1600000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 4;
+                    bench.place_code(phase, 37, bench.in.cfg.target + 4);
+                    reach_regulation(ctx);
+                    bench.run_cycles(2000);
+                    const int good = bench.out().trim[phase];
+                    ctx.expect.score(good != 32 && (bench.in.fine_mode >> phase & 1u),
+                                     format("phase 4 at trim %lld, fine mode %lld, before the take-out", good,
+                                            bench.in.fine_mode >> phase & 1u));
+
+                    // Add the phase back 0 to 6 cycles after its recalibration strobe
+                    for (int delay = 0; delay <= 6; ++delay) {
+                      bench.shed(phase);
+                      wait_for(ctx, [&] { return bench.in.recal >> phase & 1u; }, 600, "recalibration strobe");
+                      bench.run_cycles(static_cast<uint64_t>(delay));
+                      bench.add(phase);
+                      progress(ctx, format("phase 4 added back %lld cycles after its recalibration strobe, busy %lld "
+                                           "trim %lld ring %lld",
+                                           delay, bench.out().busy >> phase & 1u, bench.out().trim[phase],
+                                           bench.out().ring_en >> phase & 1u));
+                      wait_for(ctx, [&] { return bench.in.active >> phase & 1u; }, 400, "return to rotation");
+
+                      // Check every cycle in rotation in fine mode against the last good trim
+                      int wrong = 0;
+                      int seen = good;
+                      for (int cycle = 0; cycle < 4000; ++cycle) {
+                        bench.step();
+                        const bool rotation = bench.in.active >> phase & 1u;
+                        const bool fine = bench.in.fine_mode >> phase & 1u;
+                        if (rotation && fine && bench.out().trim[phase] != good) {
+                          if (wrong == 0) seen = bench.out().trim[phase];
+                          ++wrong;
+                        }
+                      }
+                      ctx.expect.score(wrong == 0,
+                                       format("delay %lld: %lld cycles in rotation in fine mode at trim %lld, last good "
+                                              "%lld",
+                                              delay, wrong, seen, good));
+                      ctx.expect.score(bench.in.fine_mode >> phase & 1u,
+                                       format("delay %lld: phase 4 returned out of fine mode", delay));
+                      ctx.expect.score(!(bench.out().busy >> phase & 1u) && bench.play(phase).pulses > 0,
+                                       format("delay %lld: attempt still running or no pulse after the return", delay));
+                    }
+                  }});
+
   // Return during a coarse-only phase's retry lets the attempt go on
   list.push_back({"add_continue_coarse", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;

@@ -906,15 +906,17 @@ void Model::check_trims(CalBench& bench) {
     }
     if (change == 0) continue;
 
+    // An attempt may write its code in the cycle of its abort, ahead of the restore
+    const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
+
     // Restore after an abort: one write, the rest as queued deltas
-    if (restore_pending_[phase]) {
+    if (restore_pending_[phase] && !calibrating) {
       restore_pending_[phase] = false;
       queued_[phase] = restore_expect_[phase] - out.trim[phase];
       deltas.score(!in_pulse, where(phase) + "trim restored during a pulse after an abort");
       continue;
     }
 
-    const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
     if (calibrating) {
       sar_trim.score(!launching && (!in_rotation || !fine),
                      where(phase) + text("SAR write %lld -> %lld with rotation %lld fine %lld busy %lld",
@@ -966,8 +968,9 @@ void Model::check_ready(CalBench& bench) {
                                                    bit(out.ring_en, phase), bit(sampled.eop_level, phase),
                                                    queued_[phase], calibrating);
 
-    // Never ready without the condition, allowing two cycles to register it
-    if (seen) ready_check.score((ready_history_[phase] & 0x7u) != 0, detail);
+    // Never ready without the condition, allowing two cycles to register it,
+    // and never while an attempt holds the line
+    if (seen) ready_check.score((ready_history_[phase] & 0x7u) != 0 && !bit(out.busy, phase), detail);
 
     // Ready once an idle line has met the condition for 32 cycles, unless a retry is awaited
     if (!seen && idle_history_[phase] == 0xFFFFFFFFu && !awaiting_answer_[phase]) ready_check.miss(detail);
