@@ -110,13 +110,16 @@ module mrt_cal_chk
     end
   end
 
-  // Note the pulses that launch their line, those started in fine mode
+  // Note the pulses that launch their line, those started in fine mode, up to
+  // their pulse-done or the stage disable that cuts them
   for (genvar phase = 0; phase < NumPhases; phase++) begin : g_launching
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         chk_launching_q[phase] <= 1'b0;
-      end else if (seq_out_i.start[phase] || !ontime_out_i.busy[phase]) begin
-        chk_launching_q[phase] <= seq_out_i.start[phase] && fault_ctrl_i.fine_mode[phase];
+      end else if (seq_out_i.start[phase] || !ontime_out_i.busy[phase] ||
+                   !fault_ctrl_i.stages_enable) begin
+        chk_launching_q[phase] <= seq_out_i.start[phase] && fault_ctrl_i.fine_mode[phase] &&
+            fault_ctrl_i.stages_enable;
       end
     end
 

@@ -315,6 +315,7 @@ module mrt_cal_handoff_chk
     input logic             fine_i,
     input logic             start_i,
     input logic             busy_i,
+    input logic             stages_enable_i,
     input logic             done_i,
     input logic             ring_en_i,
     input logic             eop_level_i,
@@ -372,12 +373,13 @@ module mrt_cal_handoff_chk
     trim_prev_q   <= trim_o;
   end
 
-  // Note a pulse started in fine mode, the only kind that launches the line
+  // Note a pulse started in fine mode, the only kind that launches the line,
+  // until its pulse-done or until the stage disable cuts it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launching_q <= 1'b0;
-    end else if (start_i || !busy_i) begin
-      launching_q <= start_i && fine_i;
+    end else if (start_i || !busy_i || !stages_enable_i) begin
+      launching_q <= start_i && fine_i && stages_enable_i;
     end
   end
 

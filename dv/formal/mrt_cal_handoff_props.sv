@@ -17,6 +17,7 @@ module mrt_cal_handoff_props
     input logic             fine_i,
     input logic             start_i,
     input logic             busy_i,
+    input logic             stages_enable_i,
     input logic             ring_en_i,
     input logic             eop_level_i
 );
@@ -56,27 +57,28 @@ module mrt_cal_handoff_props
   logic signed [ SumW-1:0] sum_delta;
 
   mrt_cal_handoff u_handoff (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .sar_launch_i(sar_launch_i),
-      .sar_req_i   (sar_req_i),
-      .sar_code_i  (sar_code_i),
-      .pass_i      (pass_i),
-      .fail_i      (fail_i),
-      .abort_i     (abort_i),
-      .abort_keep_i(env_passed_q),
-      .delta_up_i  (delta_up_i),
-      .delta_down_i(delta_down_i),
-      .active_i    (active_i),
-      .fine_i      (fine_i),
-      .start_i     (start_i),
-      .busy_i      (busy_i),
-      .done_i      (done),
-      .ring_en_i   (ring_en_i),
-      .eop_level_i (eop_level_i),
-      .trim_o      (trim),
-      .ready_o     (ready),
-      .clip_o      ()
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sar_launch_i   (sar_launch_i),
+      .sar_req_i      (sar_req_i),
+      .sar_code_i     (sar_code_i),
+      .pass_i         (pass_i),
+      .fail_i         (fail_i),
+      .abort_i        (abort_i),
+      .abort_keep_i   (env_passed_q),
+      .delta_up_i     (delta_up_i),
+      .delta_down_i   (delta_down_i),
+      .active_i       (active_i),
+      .fine_i         (fine_i),
+      .start_i        (start_i),
+      .busy_i         (busy_i),
+      .stages_enable_i(stages_enable_i),
+      .done_i         (done),
+      .ring_en_i      (ring_en_i),
+      .eop_level_i    (eop_level_i),
+      .trim_o         (trim),
+      .ready_o        (ready),
+      .clip_o         ()
   );
 
   // Start in reset
@@ -111,12 +113,13 @@ module mrt_cal_handoff_props
   // Strobe pulse-done in the cycle after the last busy one
   assign done = env_busy_prev_q && !busy_i;
 
-  // Note a pulse started in fine mode, the only kind that launches the line
+  // Note a pulse started in fine mode, the only kind that launches the line,
+  // until its pulse-done or the stage disable that cuts it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       env_launching_q <= 1'b0;
-    end else if (start_i || !busy_i) begin
-      env_launching_q <= start_i && fine_i;
+    end else if (start_i || !busy_i || !stages_enable_i) begin
+      env_launching_q <= start_i && fine_i && stages_enable_i;
     end
   end
 

@@ -18,6 +18,7 @@ module mrt_cal_handoff
     input  logic             fine_i,
     input  logic             start_i,
     input  logic             busy_i,
+    input  logic             stages_enable_i,
     input  logic             done_i,
     input  logic             ring_en_i,
     input  logic             eop_level_i,
@@ -82,12 +83,15 @@ module mrt_cal_handoff
 
   // Note whether the pulse in flight launches the line
   // A pulse started in coarse-only mode never launches it, so an attempt may
-  // write its codes during that pulse and its windows keep their grid.
+  // write its codes during that pulse and its windows keep their grid. A pulse
+  // cut by the stage disable clears its pulse and launch flops at that edge
+  // and cannot launch again, so its line is free from the next cycle although
+  // busy lasts to the nominal pulse-done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launching_q <= 1'b0;
-    end else if (start_i || !busy_i) begin
-      launching_q <= start_i && fine_i;
+    end else if (start_i || !busy_i || !stages_enable_i) begin
+      launching_q <= start_i && fine_i && stages_enable_i;
     end
   end
 

@@ -874,9 +874,9 @@ void Model::check_trims(CalBench& bench) {
     const bool in_pulse = start || (busy && !done);
     const bool in_rotation = bit(sampled.active, phase);
 
-    // Only a pulse started in fine mode launches the line
+    // Only a pulse started in fine mode launches the line, and only until the stage disable cuts it
     const bool launching = (start && fine) || (busy && launching_[phase]);
-    if (start || !busy) launching_[phase] = start && fine;
+    if (start || !busy || !sampled.stages_enable) launching_[phase] = start && fine && sampled.stages_enable;
 
     // Follow the phase into rotation and to its first start there
     if (!in_rotation) {
