@@ -1022,6 +1022,59 @@ std::vector<Case> build_cases() {
                     }
                   }});
 
+  // A fine pulse cut by the stage disable frees its line for the startup attempt
+  list.push_back({"cut_fine_pulse", 1600000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 2;
+                    bench.place_code(phase, 37, bench.in.cfg.target + 4);
+                    reach_regulation(ctx);
+                    for (int command = 0; command <= 1; ++command) {
+                      bench.run_cycles(2000);
+                      ctx.expect.score((bench.in.fine_mode >> phase & 1u) && bench.out().trim[phase] != 32,
+                                       format("phase 2 at trim %lld, fine mode %lld, before the cut",
+                                              bench.out().trim[phase], bench.in.fine_mode >> phase & 1u));
+                      wait_for(ctx, [&] { return bench.in.start >> phase & 1u; }, 2000, "start of phase 2");
+                      bench.run_cycles(3);
+                      ctx.expect.score(bench.in.busy >> phase & 1u, "no pulse of phase 2 in progress at the cut");
+                      bench.rail(kRailOff);
+                      bench.step();
+                      if (command != 0) {
+                        bench.cal_ctrl(0xFFu);
+                        progress(ctx, "fine pulse of phase 2 cut by OFF, CAL_CTRL start on every phase with the rail "
+                                      "off");
+                      } else {
+                        bench.rail(kRailCalibrate);
+                        progress(ctx, "fine pulse of phase 2 cut by OFF, rail enabled again at once");
+                      }
+
+                      // Every attempt asks for code 32 first, which the line takes within two cycles
+                      std::array<int, kLines> waited{};
+                      std::array<int, kLines> longest{};
+                      for (int cycle = 0; cycle < 80; ++cycle) {
+                        bench.step();
+                        for (int line = 0; line < kPhases; ++line) {
+                          const bool waiting = (bench.out().busy >> line & 1u) && bench.out().trim[line] != 32 &&
+                                               !(bench.out().ring_en >> line & 1u);
+                          waited[line] = waiting ? waited[line] + 1 : 0;
+                          longest[line] = std::max(longest[line], waited[line]);
+                        }
+                      }
+                      for (int line = 0; line < kPhases; ++line) {
+                        ctx.expect.score(longest[line] <= 2,
+                                         format("line %lld waited %lld cycles for code 32 of its attempt", line,
+                                                longest[line]));
+                      }
+                      if (command != 0) {
+                        wait_for(ctx, [&] { return bench.out().busy == 0; }, kStartupBudget, "end of the attempts");
+                        bench.rail(kRailCalibrate);
+                      }
+                      wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget,
+                               "end of startup calibration");
+                      expect_pass(ctx, 0xFFu, "after the cut");
+                      regulate(ctx);
+                    }
+                  }});
+
   // Return during a coarse-only phase's retry lets the attempt go on
   list.push_back({"add_continue_coarse", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
