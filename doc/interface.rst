@@ -1457,12 +1457,17 @@ A phase that is calibrating applies no delta. Its queue is kept, emptied when
 the attempt passes or fails, and applied after an abort. SAR trial codes and
 results are written to a phase line while the phase is out of rotation or in
 coarse-only mode, except between the start and the pulse-done of a pulse
-that launches the line. For a phase in rotation in fine mode the trim
+that launches the line. A fine-mode pulse cut by the stage disable launches
+nothing after the cut, so its line is free for the attempt from the cycle
+after the first cycle with the stages disabled, although the phase stays busy
+up to its nominal pulse-done. For a phase in rotation in fine mode the trim
 therefore changes by at most one LSB at a time from its first start, never
 between a start and its pulse-done, and never by an attempt.
 
-A phase's line is *ready* when its ring is off, its synchronized end of
-pulse is low, it has no queued delta and no trim write is waiting. Readiness
+A phase's line is *ready* when no attempt holds it, its ring is off, its
+synchronized end of pulse is low, it has no queued delta and no restore is
+waiting. An attempt holds the line from the cycle in which it is started or
+retried to its result or abort. Readiness
 gates only the return to rotation of a phase in fine mode. A phase in
 coarse-only mode is picked whatever its line does, because it never
 launches its line, and a fine-mode phase in rotation applies its deltas after
@@ -1478,15 +1483,19 @@ outcome depends on its mode at the add strobe:
 
 * In fine mode (its last attempt passed and none has failed since), the
   attempt is aborted without a cause or a retry and the ring is stopped. The
-  phase returns with its last good trim plus every delta queued since that
-  pass, applied before its first start.
+  phase stays out of rotation until its last good trim plus every delta
+  queued since that pass is back on its line, and then returns, so its first
+  start launches on that trim. An attempt started in the cycle of the add
+  strobe is aborted in the next cycle.
 * In coarse-only mode, the phase returns at once and its attempt continues in
   the background with its retry count. A pass then returns it to fine mode.
 
 An attempt whose result is reported in the cycle of the add strobe is not
 aborted, and its result stands. In any other rail state an add strobe aborts
 nothing, so a startup attempt and an attempt started with the rail off always
-finish.
+finish. A phase in fine mode whose attempt is not aborted, or whose attempt
+starts after the add strobe, returns once that attempt has ended and its line
+is ready.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
