@@ -287,6 +287,7 @@ void Model::observe(CalBench& bench) {
     reset_check.score(idle, where(0) + "ring enabled or trim off 32 in reset");
     ready_history_.fill(0);
     idle_history_.fill(0);
+    for (auto& pending : unready_detail_) pending.clear();
     empty_history_.fill(0);
     awaiting_answer_.fill(false);
     fail_at_once_.fill(false);
@@ -972,8 +973,11 @@ void Model::check_ready(CalBench& bench) {
     // and never while an attempt holds the line
     if (seen) ready_check.score((ready_history_[phase] & 0x7u) != 0 && !bit(out.busy, phase), detail);
 
-    // Ready once an idle line has met the condition for 32 cycles, unless a retry is awaited
-    if (!seen && idle_history_[phase] == 0xFFFFFFFFu && !awaiting_answer_[phase]) ready_check.miss(detail);
+    // Ready once an idle line has met the condition for 32 cycles, unless a retry is awaited or
+    // an attempt is launched in that cycle, which shows as busy one cycle later
+    if (!unready_detail_[phase].empty() && !bit(out.busy, phase)) ready_check.miss(unready_detail_[phase]);
+    unready_detail_[phase].clear();
+    if (!seen && idle_history_[phase] == 0xFFFFFFFFu && !awaiting_answer_[phase]) unready_detail_[phase] = detail;
   }
 }
 

@@ -126,6 +126,7 @@ class Model {
   std::array<bool, kPhases> was_in_rotation_{};
   std::array<uint32_t, kPhases> ready_history_{};
   std::array<uint32_t, kPhases> idle_history_{};
+  std::array<std::string, kPhases> unready_detail_{};
   std::array<uint32_t, kPhases> empty_history_{};
   std::array<bool, kPhases> awaiting_answer_{};
   std::array<uint64_t, kLines> retry_due_{};
