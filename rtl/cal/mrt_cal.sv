@@ -98,7 +98,7 @@ module mrt_cal
   logic       [NumPhases-1:0]             ctrl_recal_pending_q;
   logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
-  logic       [ NumBuilt-1:0]             ctrl_launch;
+  logic       [NumPhases-1:0]             ctrl_launch;
   logic       [NumPhases-1:0]             ctrl_add_launch_q;
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
@@ -476,7 +476,7 @@ module mrt_cal
   // strobe is not busy yet, so it is aborted in the next cycle.
   assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
       NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q & ~hold_q;
-  assign ctrl_launch = sar_start | retry_launch;
+  assign ctrl_launch = sar_start[NumPhases-1:0] | retry_launch[NumPhases-1:0];
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = retry_launch & ~sar_busy & ~sar_start;
 
@@ -484,7 +484,7 @@ module mrt_cal
     if (!rst_ni) begin
       ctrl_add_launch_q <= '0;
     end else begin
-      ctrl_add_launch_q <= seq_out_i.add & ctrl_launch[NumPhases-1:0] & ~sar_busy[NumPhases-1:0];
+      ctrl_add_launch_q <= seq_out_i.add & ctrl_launch & ~sar_busy[NumPhases-1:0];
     end
   end
 
