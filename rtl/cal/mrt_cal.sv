@@ -99,7 +99,6 @@ module mrt_cal
   logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
   logic       [NumPhases-1:0]             ctrl_launch;
-  logic       [NumPhases-1:0]             ctrl_add_launch_q;
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
   logic       [ NumBuilt-1:0]             ctrl_answer_wait_q;
@@ -472,24 +471,14 @@ module mrt_cal
   // Only a phase that returns in fine mode to a running rail aborts its
   // attempt. A coarse-only phase returns at once and its attempt runs on with
   // its retry count. An attempt is never aborted in CALIBRATE, where the
-  // rail waits for its result. An attempt launched in the cycle of the add
-  // strobe is not busy yet, so it is aborted in the next cycle.
+  // rail waits for its result.
   assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
       NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q & ~hold_q;
   assign ctrl_launch = sar_start[NumPhases-1:0] | retry_launch[NumPhases-1:0];
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = retry_launch & ~sar_busy & ~sar_start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_add_launch_q <= '0;
-    end else begin
-      ctrl_add_launch_q <= seq_out_i.add & ctrl_launch & ~sar_busy[NumPhases-1:0];
-    end
-  end
-
-  assign ctrl_abort = {NumPhases{ctrl_rail_on}} & (seq_out_i.add | ctrl_add_launch_q) &
-      sar_busy[NumPhases-1:0] & ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
+  assign ctrl_abort = {NumPhases{ctrl_rail_on}} & seq_out_i.add & sar_busy[NumPhases-1:0] &
+      ~sar_result_valid[NumPhases-1:0] & fault_ctrl_i.fine_mode;
   assign sar_abort = NumBuilt'(ctrl_abort);
 
   // Widen the line vectors to every line
