@@ -165,9 +165,9 @@ module mrt_cal_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (fault_ctrl_i.fine_mode[phase] && chk_rotation[phase] && !$past(
         chk_rotation[phase]
-    )) |-> !$past(
+    )) |-> (!$past(
         cal_status_o.busy[phase]
-    ))
+    ) && !cal_status_o.busy[phase]))
     else $error("phase %0d: entered rotation in fine mode while an attempt held its line", phase);
 
     ready_ring_off :
