@@ -297,7 +297,7 @@ void CalBench::plan_takeout(int phase) {
   const bool busy = (last.busy | last.start) & bit;
   const bool done = last.done & bit;
   const bool fine = last.fine_mode & bit;
-  const bool ready = prev_out_.ready & bit;
+  const bool ready = prev_out_.ready_settled & bit;
   const bool calibrating = prev_out_.calibrating & bit;
   if (play.takeout == kTakeoutRecal && calibrating) play.calibrated_in_recal = true;
 
@@ -403,7 +403,7 @@ void CalBench::plan_cycle() {
   }
   for (int phase = 0; phase < kPhases; ++phase) {
     const uint32_t bit = 1u << phase;
-    if (fine_pending_[phase] && (prev_out_.ready & bit) && !((sampled_.busy | sampled_.start) & bit)) {
+    if (fine_pending_[phase] && (prev_out_.ready_settled & bit) && !((sampled_.busy | sampled_.start) & bit)) {
       in.fine_mode |= bit;
       fine_pending_[phase] = false;
     }
@@ -466,6 +466,9 @@ void CalBench::step() {
   apply_inputs();
   context_->time(now_ps_);
   top_->eval();
+
+  // Keep ready as the sequencer samples it, with this cycle's inputs applied
+  out_.ready_settled = top_->ready_o;
 }
 
 void CalBench::run_cycles(uint64_t cycles) {

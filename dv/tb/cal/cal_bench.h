@@ -94,6 +94,7 @@ struct Outputs {
   uint32_t aborted = 0;
   bool replica_step = false;
   uint32_t ready = 0;
+  uint32_t ready_settled = 0;
   uint32_t calibrating = 0;
   uint32_t busy = 0;
   uint32_t waiting = 0;

@@ -1022,6 +1022,91 @@ std::vector<Case> build_cases() {
                     }
                   }});
 
+  // CAL_CTRL start on a phase out of rotation in the cycles around its return
+  list.push_back({"add_at_command_start", 2400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 4;
+                    const uint32_t bit = 1u << phase;
+                    bench.place_code(phase, 37, bench.in.cfg.target + 4);
+                    reach_regulation(ctx);
+                    bench.run_cycles(2000);
+                    for (int lead = -2; lead <= 2; ++lead) {
+                      // Take the phase out and let its recalibration pass
+                      const size_t taken = ctx.model.results_of(phase).size();
+                      bench.shed(phase);
+                      wait_for(ctx, [&] { return ctx.model.results_of(phase).size() > taken; }, 200 * kCyclesPerUs,
+                               "end of the recalibration");
+                      bench.run_cycles(200);
+                      ctx.expect.score((bench.in.fine_mode & bit) && !(bench.in.active & bit),
+                                       "phase 4 not out of rotation in fine mode after its recalibration");
+
+                      // Start the line and add the phase back, lead cycles apart
+                      const size_t before = ctx.model.results_of(phase).size();
+                      uint64_t add_cycle = 0;
+                      uint64_t command_cycle = 0;
+                      auto note = [&] {
+                        if (!add_cycle && (bench.in.add & bit)) add_cycle = bench.cycle();
+                        if (!command_cycle && bench.in.cal_start && (bench.in.cal_mask & bit)) {
+                          command_cycle = bench.cycle();
+                        }
+                      };
+                      if (lead < 0) bench.cal_ctrl(bit);
+                      for (int step = 0; step < std::abs(lead); ++step) {
+                        bench.step();
+                        note();
+                      }
+                      if (lead < 0) {
+                        bench.add(phase);
+                      } else {
+                        bench.add(phase);
+                        if (lead == 0) bench.cal_ctrl(bit);
+                      }
+                      for (int step = 0; step < 8; ++step) {
+                        if (lead > 0 && step == lead - 1) bench.cal_ctrl(bit);
+                        bench.step();
+                        note();
+                      }
+                      progress(ctx, format("lead %lld: add strobe in cycle %lld, command in cycle %lld", lead,
+                                           (long long)add_cycle, (long long)command_cycle));
+
+                      // An attempt calibrating at the add strobe is aborted, a later one runs to its result
+                      // unless the command skips the phase back in rotation
+                      wait_for(ctx, [&] { return (bench.in.active & bit) != 0; }, 200 * kCyclesPerUs,
+                               "return to rotation");
+                      const uint64_t back = bench.cycle();
+                      const auto results = ctx.model.results_of(phase);
+                      const bool ran = results.size() > before;
+                      const bool aborted = ran && results.back().aborted;
+                      if (command_cycle < add_cycle) {
+                        ctx.expect.score(!ran || aborted, format("lead %lld: attempt launched by the add strobe "
+                                                                 "was not aborted",
+                                                                 lead));
+                        ctx.expect.score(back <= add_cycle + 64,
+                                         format("lead %lld: return %lld cycles after the add strobe", lead,
+                                                (long long)(back - add_cycle)));
+                      } else {
+                        const bool skipped = (bench.out().skipped & bit) != 0;
+                        ctx.expect.score(ran ? !aborted && results.back().cycle < back : skipped,
+                                         format("lead %lld: attempt from the add strobe on aborted, ended after "
+                                                "the return or neither ran nor was skipped",
+                                                lead));
+                      }
+
+                      // Every cycle in rotation in fine mode carries the code of the table
+                      int wrong = 0;
+                      for (int cycle = 0; cycle < 4000; ++cycle) {
+                        bench.step();
+                        if ((bench.in.active & bit) && (bench.in.fine_mode & bit) &&
+                            bench.out().trim[phase] != bench.out().table[phase].code) {
+                          ++wrong;
+                        }
+                      }
+                      ctx.expect.score(wrong == 0, format("lead %lld: %lld cycles in rotation in fine mode off the "
+                                                          "table code",
+                                                          lead, wrong));
+                    }
+                  }});
+
   // A fine pulse cut by the stage disable frees its line for the startup attempt
   list.push_back({"cut_fine_pulse", 1600000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
