@@ -1485,17 +1485,16 @@ outcome depends on its mode at the add strobe:
   attempt is aborted without a cause or a retry and the ring is stopped. The
   phase stays out of rotation until its last good trim plus every delta
   queued since that pass is back on its line, and then returns, so its first
-  start launches on that trim.
+  start launches on that trim. An attempt that is not yet calibrating at the
+  add strobe, because it starts in that cycle or later, is not aborted, and
+  the phase returns once that attempt has ended and its line is ready.
 * In coarse-only mode, the phase returns at once and its attempt continues in
   the background with its retry count. A pass then returns it to fine mode.
 
 An attempt whose result is reported in the cycle of the add strobe is not
 aborted, and its result stands. In any other rail state an add strobe aborts
 nothing, so a startup attempt and an attempt started with the rail off always
-finish. An attempt that is not yet calibrating at the add strobe, because it
-starts in that cycle or later, is not aborted either. A phase in fine mode
-whose attempt is not aborted returns once that attempt has ended and its line
-is ready.
+finish.
 
 Software calibration
 ~~~~~~~~~~~~~~~~~~~~
