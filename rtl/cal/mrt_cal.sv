@@ -98,6 +98,7 @@ module mrt_cal
   logic       [NumPhases-1:0]             ctrl_recal_pending_q;
   logic       [NumPhases-1:0]             ctrl_recal_go;
   logic       [NumPhases-1:0]             ctrl_abort;
+  logic       [NumPhases-1:0]             ctrl_launch;
   logic       [ NumBuilt-1:0]             ctrl_accept;
   logic       [ NumBuilt-1:0]             ctrl_retry_accept;
   logic       [ NumBuilt-1:0]             ctrl_answer_wait_q;
@@ -203,26 +204,28 @@ module mrt_cal
     assign sar_fail[phase] = sar_result_valid[phase] && (sar_result_cause[phase] != CAUSE_NONE);
 
     mrt_cal_handoff u_handoff (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .sar_req_i   (sar_trim_req[phase]),
-        .sar_code_i  (sar_trim_code[phase]),
-        .pass_i      (sar_pass[phase]),
-        .fail_i      (sar_fail[phase]),
-        .abort_i     (ctrl_abort[phase]),
-        .abort_keep_i(table_passed[phase]),
-        .delta_up_i  (phase_delta_up[phase]),
-        .delta_down_i(phase_delta_down[phase]),
-        .active_i    (ctrl_in_rotation[phase]),
-        .fine_i      (fault_ctrl_i.fine_mode[phase]),
-        .start_i     (seq_out_i.start[phase]),
-        .busy_i      (ontime_out_i.busy[phase]),
-        .done_i      (ontime_out_i.done[phase]),
-        .ring_en_i   (ring_en_q[phase]),
-        .eop_level_i (ontime_out_i.eop_level[phase]),
-        .trim_o      (line_trim[phase]),
-        .ready_o     (phase_ready[phase]),
-        .clip_o      (phase_clip[phase])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .sar_launch_i   (ctrl_launch[phase]),
+        .sar_req_i      (sar_trim_req[phase]),
+        .sar_code_i     (sar_trim_code[phase]),
+        .pass_i         (sar_pass[phase]),
+        .fail_i         (sar_fail[phase]),
+        .abort_i        (ctrl_abort[phase]),
+        .abort_keep_i   (table_passed[phase]),
+        .delta_up_i     (phase_delta_up[phase]),
+        .delta_down_i   (phase_delta_down[phase]),
+        .active_i       (ctrl_in_rotation[phase]),
+        .fine_i         (fault_ctrl_i.fine_mode[phase]),
+        .start_i        (seq_out_i.start[phase]),
+        .busy_i         (ontime_out_i.busy[phase]),
+        .stages_enable_i(fault_ctrl_i.stages_enable),
+        .done_i         (ontime_out_i.done[phase]),
+        .ring_en_i      (ring_en_q[phase]),
+        .eop_level_i    (ontime_out_i.eop_level[phase]),
+        .trim_o         (line_trim[phase]),
+        .ready_o        (phase_ready[phase]),
+        .clip_o         (phase_clip[phase])
     );
   end
 
@@ -471,6 +474,7 @@ module mrt_cal
   // rail waits for its result.
   assign sar_start = (ctrl_startup | ctrl_command | NumBuilt'(ctrl_recal_go) |
       NumBuilt'(fault_cal_i.recover)) & ~ctrl_answer_wait_q & ~hold_q;
+  assign ctrl_launch = sar_start[NumPhases-1:0] | retry_launch[NumPhases-1:0];
   assign ctrl_accept = sar_start & ~sar_busy;
   assign ctrl_retry_accept = retry_launch & ~sar_busy & ~sar_start;
   assign ctrl_abort = {NumPhases{ctrl_rail_on}} & seq_out_i.add & sar_busy[NumPhases-1:0] &

@@ -5,6 +5,7 @@ module mrt_cal_handoff
 (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             sar_launch_i,
     input  logic             sar_req_i,
     input  logic [TrimW-1:0] sar_code_i,
     input  logic             pass_i,
@@ -17,6 +18,7 @@ module mrt_cal_handoff
     input  logic             fine_i,
     input  logic             start_i,
     input  logic             busy_i,
+    input  logic             stages_enable_i,
     input  logic             done_i,
     input  logic             ring_en_i,
     input  logic             eop_level_i,
@@ -58,7 +60,7 @@ module mrt_cal_handoff
   logic                     apply_up;
   logic                     apply_down;
   logic                     apply_move;
-  logic                     trim_written;
+  logic                     line_free;
   logic                     placed_q;
   logic                     return_slot;
 
@@ -81,12 +83,15 @@ module mrt_cal_handoff
 
   // Note whether the pulse in flight launches the line
   // A pulse started in coarse-only mode never launches it, so an attempt may
-  // write its codes during that pulse and its windows keep their grid.
+  // write its codes during that pulse and its windows keep their grid. A pulse
+  // cut by the stage disable clears its pulse and launch flops at that edge
+  // and cannot launch again, so its line is free from the next cycle although
+  // busy lasts to the nominal pulse-done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launching_q <= 1'b0;
-    end else if (start_i || !busy_i) begin
-      launching_q <= start_i && fine_i;
+    end else if (start_i || !busy_i || !stages_enable_i) begin
+      launching_q <= start_i && fine_i && stages_enable_i;
     end
   end
 
@@ -189,8 +194,11 @@ module mrt_cal_handoff
   end
 
   // Report the line ready
-  assign trim_written = !restore_pending_q && !(sar_req_i && (trim_q != sar_code_i));
-  assign ready_o = !ring_en_i && !eop_level_i && (queue_q == '0) && trim_written;
+  // An attempt holds the line from the cycle it is launched to its result or
+  // abort, so a returning phase in fine mode waits for the restore instead of
+  // entering rotation on a trial code.
+  assign line_free = !sar_launch_i && !sar_req_i && !restore_pending_q;
+  assign ready_o = !ring_en_i && !eop_level_i && (queue_q == '0) && line_free;
   assign trim_o = trim_q;
 
 endmodule

@@ -975,6 +975,191 @@ std::vector<Case> build_cases() {
                     ctx.expect.score(bench.in.fine_mode >> phase & 1u, "phase 6 returned out of fine mode");
                   }});
 
+  // Return of a fine-mode phase in the cycles around its attempt's launch and first code
+  list.push_back({"add_at_first_code", 1600000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 4;
+                    bench.place_code(phase, 37, bench.in.cfg.target + 4);
+                    reach_regulation(ctx);
+                    bench.run_cycles(2000);
+                    const int good = bench.out().trim[phase];
+                    ctx.expect.score(good != 32 && (bench.in.fine_mode >> phase & 1u),
+                                     format("phase 4 at trim %lld, fine mode %lld, before the take-out", good,
+                                            bench.in.fine_mode >> phase & 1u));
+
+                    // Add the phase back 0 to 6 cycles after its recalibration strobe
+                    for (int delay = 0; delay <= 6; ++delay) {
+                      bench.shed(phase);
+                      wait_for(ctx, [&] { return bench.in.recal >> phase & 1u; }, 600, "recalibration strobe");
+                      bench.run_cycles(static_cast<uint64_t>(delay));
+                      bench.add(phase);
+                      progress(ctx, format("phase 4 added back %lld cycles after its recalibration strobe, busy %lld "
+                                           "trim %lld ring %lld",
+                                           delay, bench.out().busy >> phase & 1u, bench.out().trim[phase],
+                                           bench.out().ring_en >> phase & 1u));
+                      wait_for(ctx, [&] { return bench.in.active >> phase & 1u; }, 400, "return to rotation");
+
+                      // Check every cycle in rotation in fine mode against the last good trim
+                      int wrong = 0;
+                      int seen = good;
+                      for (int cycle = 0; cycle < 4000; ++cycle) {
+                        bench.step();
+                        const bool rotation = bench.in.active >> phase & 1u;
+                        const bool fine = bench.in.fine_mode >> phase & 1u;
+                        if (rotation && fine && bench.out().trim[phase] != good) {
+                          if (wrong == 0) seen = bench.out().trim[phase];
+                          ++wrong;
+                        }
+                      }
+                      ctx.expect.score(wrong == 0,
+                                       format("delay %lld: %lld cycles in rotation in fine mode at trim %lld, last good "
+                                              "%lld",
+                                              delay, wrong, seen, good));
+                      ctx.expect.score(bench.in.fine_mode >> phase & 1u,
+                                       format("delay %lld: phase 4 returned out of fine mode", delay));
+                      ctx.expect.score(!(bench.out().busy >> phase & 1u) && bench.play(phase).pulses > 0,
+                                       format("delay %lld: attempt still running or no pulse after the return", delay));
+                    }
+                  }});
+
+  // CAL_CTRL start on a phase out of rotation in the cycles around its return
+  list.push_back({"add_at_command_start", 2400000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 4;
+                    const uint32_t bit = 1u << phase;
+                    bench.place_code(phase, 37, bench.in.cfg.target + 4);
+                    reach_regulation(ctx);
+                    bench.run_cycles(2000);
+                    for (int lead = -2; lead <= 2; ++lead) {
+                      // Take the phase out and let its recalibration pass
+                      const size_t taken = ctx.model.results_of(phase).size();
+                      bench.shed(phase);
+                      wait_for(ctx, [&] { return ctx.model.results_of(phase).size() > taken; }, 200 * kCyclesPerUs,
+                               "end of the recalibration");
+                      bench.run_cycles(200);
+                      ctx.expect.score((bench.in.fine_mode & bit) && !(bench.in.active & bit),
+                                       "phase 4 not out of rotation in fine mode after its recalibration");
+
+                      // Start the line and add the phase back, lead cycles apart
+                      const size_t before = ctx.model.results_of(phase).size();
+                      uint64_t add_cycle = 0;
+                      uint64_t command_cycle = 0;
+                      auto note = [&] {
+                        if (!add_cycle && (bench.in.add & bit)) add_cycle = bench.cycle();
+                        if (!command_cycle && bench.in.cal_start && (bench.in.cal_mask & bit)) {
+                          command_cycle = bench.cycle();
+                        }
+                      };
+                      if (lead < 0) bench.cal_ctrl(bit);
+                      for (int step = 0; step < std::abs(lead); ++step) {
+                        bench.step();
+                        note();
+                      }
+                      if (lead < 0) {
+                        bench.add(phase);
+                      } else {
+                        bench.add(phase);
+                        if (lead == 0) bench.cal_ctrl(bit);
+                      }
+                      for (int step = 0; step < 8; ++step) {
+                        if (lead > 0 && step == lead - 1) bench.cal_ctrl(bit);
+                        bench.step();
+                        note();
+                      }
+                      progress(ctx, format("lead %lld: add strobe in cycle %lld, command in cycle %lld", lead,
+                                           (long long)add_cycle, (long long)command_cycle));
+
+                      // An attempt calibrating at the add strobe is aborted, a later one runs to its result
+                      // unless the command skips the phase back in rotation
+                      wait_for(ctx, [&] { return (bench.in.active & bit) != 0; }, 200 * kCyclesPerUs,
+                               "return to rotation");
+                      const uint64_t back = bench.cycle();
+                      const auto results = ctx.model.results_of(phase);
+                      const bool ran = results.size() > before;
+                      const bool aborted = ran && results.back().aborted;
+                      if (command_cycle < add_cycle) {
+                        ctx.expect.score(!ran || aborted, format("lead %lld: attempt launched by the add strobe "
+                                                                 "was not aborted",
+                                                                 lead));
+                        ctx.expect.score(back <= add_cycle + 64,
+                                         format("lead %lld: return %lld cycles after the add strobe", lead,
+                                                (long long)(back - add_cycle)));
+                      } else {
+                        const bool skipped = (bench.out().skipped & bit) != 0;
+                        ctx.expect.score(ran ? !aborted && results.back().cycle < back : skipped,
+                                         format("lead %lld: attempt from the add strobe on aborted, ended after "
+                                                "the return or neither ran nor was skipped",
+                                                lead));
+                      }
+
+                      // Every cycle in rotation in fine mode carries the code of the table
+                      int wrong = 0;
+                      for (int cycle = 0; cycle < 4000; ++cycle) {
+                        bench.step();
+                        if ((bench.in.active & bit) && (bench.in.fine_mode & bit) &&
+                            bench.out().trim[phase] != bench.out().table[phase].code) {
+                          ++wrong;
+                        }
+                      }
+                      ctx.expect.score(wrong == 0, format("lead %lld: %lld cycles in rotation in fine mode off the "
+                                                          "table code",
+                                                          lead, wrong));
+                    }
+                  }});
+
+  // A fine pulse cut by the stage disable frees its line for the startup attempt
+  list.push_back({"cut_fine_pulse", 1600000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const int phase = 2;
+                    bench.place_code(phase, 37, bench.in.cfg.target + 4);
+                    reach_regulation(ctx);
+                    for (int command = 0; command <= 1; ++command) {
+                      bench.run_cycles(2000);
+                      ctx.expect.score((bench.in.fine_mode >> phase & 1u) && bench.out().trim[phase] != 32,
+                                       format("phase 2 at trim %lld, fine mode %lld, before the cut",
+                                              bench.out().trim[phase], bench.in.fine_mode >> phase & 1u));
+                      wait_for(ctx, [&] { return bench.in.start >> phase & 1u; }, 2000, "start of phase 2");
+                      bench.run_cycles(3);
+                      ctx.expect.score(bench.in.busy >> phase & 1u, "no pulse of phase 2 in progress at the cut");
+                      bench.rail(kRailOff);
+                      bench.step();
+                      if (command != 0) {
+                        bench.cal_ctrl(0xFFu);
+                        progress(ctx, "fine pulse of phase 2 cut by OFF, CAL_CTRL start on every phase with the rail "
+                                      "off");
+                      } else {
+                        bench.rail(kRailCalibrate);
+                        progress(ctx, "fine pulse of phase 2 cut by OFF, rail enabled again at once");
+                      }
+
+                      // Every attempt asks for code 32 first, which the line takes within two cycles
+                      std::array<int, kLines> waited{};
+                      std::array<int, kLines> longest{};
+                      for (int cycle = 0; cycle < 80; ++cycle) {
+                        bench.step();
+                        for (int line = 0; line < kPhases; ++line) {
+                          const bool waiting = (bench.out().busy >> line & 1u) && bench.out().trim[line] != 32 &&
+                                               !(bench.out().ring_en >> line & 1u);
+                          waited[line] = waiting ? waited[line] + 1 : 0;
+                          longest[line] = std::max(longest[line], waited[line]);
+                        }
+                      }
+                      for (int line = 0; line < kPhases; ++line) {
+                        ctx.expect.score(longest[line] <= 2,
+                                         format("line %lld waited %lld cycles for code 32 of its attempt", line,
+                                                longest[line]));
+                      }
+                      if (command != 0) {
+                        wait_for(ctx, [&] { return bench.out().busy == 0; }, kStartupBudget, "end of the attempts");
+                        bench.rail(kRailCalibrate);
+                      }
+                      wait_for(ctx, [&] { return bench.out().all_done; }, kStartupBudget,
+                               "end of startup calibration");
+                      expect_pass(ctx, 0xFFu, "after the cut");
+                      regulate(ctx);
+                    }
+                  }});
+
   // Return during a coarse-only phase's retry lets the attempt go on
   list.push_back({"add_continue_coarse", 800000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;

@@ -287,6 +287,7 @@ void Model::observe(CalBench& bench) {
     reset_check.score(idle, where(0) + "ring enabled or trim off 32 in reset");
     ready_history_.fill(0);
     idle_history_.fill(0);
+    for (auto& pending : unready_detail_) pending.clear();
     empty_history_.fill(0);
     awaiting_answer_.fill(false);
     fail_at_once_.fill(false);
@@ -874,9 +875,9 @@ void Model::check_trims(CalBench& bench) {
     const bool in_pulse = start || (busy && !done);
     const bool in_rotation = bit(sampled.active, phase);
 
-    // Only a pulse started in fine mode launches the line
+    // Only a pulse started in fine mode launches the line, and only until the stage disable cuts it
     const bool launching = (start && fine) || (busy && launching_[phase]);
-    if (start || !busy) launching_[phase] = start && fine;
+    if (start || !busy || !sampled.stages_enable) launching_[phase] = start && fine && sampled.stages_enable;
 
     // Follow the phase into rotation and to its first start there
     if (!in_rotation) {
@@ -906,15 +907,17 @@ void Model::check_trims(CalBench& bench) {
     }
     if (change == 0) continue;
 
+    // An attempt may write its code in the cycle of its abort, ahead of the restore
+    const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
+
     // Restore after an abort: one write, the rest as queued deltas
-    if (restore_pending_[phase]) {
+    if (restore_pending_[phase] && !calibrating) {
       restore_pending_[phase] = false;
       queued_[phase] = restore_expect_[phase] - out.trim[phase];
       deltas.score(!in_pulse, where(phase) + "trim restored during a pulse after an abort");
       continue;
     }
 
-    const bool calibrating = bit(prev.busy, phase) || bit(out.busy, phase) || bit(out.result_valid, phase);
     if (calibrating) {
       sar_trim.score(!launching && (!in_rotation || !fine),
                      where(phase) + text("SAR write %lld -> %lld with rotation %lld fine %lld busy %lld",
@@ -966,11 +969,15 @@ void Model::check_ready(CalBench& bench) {
                                                    bit(out.ring_en, phase), bit(sampled.eop_level, phase),
                                                    queued_[phase], calibrating);
 
-    // Never ready without the condition, allowing two cycles to register it
-    if (seen) ready_check.score((ready_history_[phase] & 0x7u) != 0, detail);
+    // Never ready without the condition, allowing two cycles to register it,
+    // and never while an attempt holds the line
+    if (seen) ready_check.score((ready_history_[phase] & 0x7u) != 0 && !bit(out.busy, phase), detail);
 
-    // Ready once an idle line has met the condition for 32 cycles, unless a retry is awaited
-    if (!seen && idle_history_[phase] == 0xFFFFFFFFu && !awaiting_answer_[phase]) ready_check.miss(detail);
+    // Ready once an idle line has met the condition for 32 cycles, unless a retry is awaited or
+    // an attempt is launched in that cycle, which shows as busy one cycle later
+    if (!unready_detail_[phase].empty() && !bit(out.busy, phase)) ready_check.miss(unready_detail_[phase]);
+    unready_detail_[phase].clear();
+    if (!seen && idle_history_[phase] == 0xFFFFFFFFu && !awaiting_answer_[phase]) unready_detail_[phase] = detail;
   }
 }
 
