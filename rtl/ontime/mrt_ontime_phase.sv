@@ -236,12 +236,15 @@ module mrt_ontime_phase
   end
 
   // Note a pulse cut by disabled stages, which gets no verdict
+  // Only a start refused by the disable or a pulse flop cleared by it is a
+  // cut. A disable after the flop has cleared at C+2 keeps the verdict, so a
+  // stopped line is still judged when the rail drops just after its pulse.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_q <= 1'b0;
     end else if (start_accept) begin
-      cut_q <= 1'b0;
-    end else if (busy_q && !stages_enable_i) begin
+      cut_q <= !stages_enable_i;
+    end else if (pulse_q && !stages_enable_i) begin
       cut_q <= 1'b1;
     end
   end
