@@ -11,6 +11,7 @@ void DoneWatch::reset() {
   falls_.clear();
   causes_.clear();
   drops_.clear();
+  halts_.clear();
   reads_.clear();
 }
 
@@ -21,6 +22,8 @@ void DoneWatch::ring_off(int line, uint64_t cycle) { falls_.push_back({cycle, li
 void DoneWatch::start_cause(uint64_t cycle, const char* what) { causes_.push_back({cycle, -1, what}); }
 
 void DoneWatch::drop(uint64_t cycle) { drops_.push_back(cycle); }
+
+void DoneWatch::halt(uint64_t cycle) { halts_.push_back(cycle); }
 
 void DoneWatch::read(uint64_t edge, uint64_t from, bool done) { reads_.push_back({edge, from, done}); }
 
@@ -34,9 +37,17 @@ DoneWatch::Verdict DoneWatch::judge(const Read& read) const {
     }
     return nullptr;
   };
+  // A rail that stops drops every stage enable, which is no take-out
+  auto halted = [&](const Event& event) {
+    if (event.what != "take-out") return false;
+    for (uint64_t cycle : halts_) {
+      if (cycle <= event.cycle && event.cycle <= cycle + kHaltReach) return true;
+    }
+    return false;
+  };
   auto led = [&](const Event* rise) {
     for (const Event& event : causes_) {
-      if (event.cycle >= read.from && event.cycle <= rise->cycle) return true;
+      if (event.cycle >= read.from && event.cycle <= rise->cycle && !halted(event)) return true;
     }
     return false;
   };
@@ -75,6 +86,7 @@ void DoneWatch::trim(uint64_t oldest) {
   old(falls_);
   old(causes_);
   while (!drops_.empty() && drops_.front() < oldest) drops_.pop_front();
+  while (!halts_.empty() && halts_.front() < oldest) halts_.pop_front();
 }
 
 std::vector<DoneWatch::Verdict> DoneWatch::resolve(uint64_t seen_until, uint64_t stepped, bool final) {

@@ -18,6 +18,7 @@ class DoneWatch {
   static constexpr uint64_t kAnswerReach = 16;
   static constexpr int kPhaseLines = 8;
   static constexpr uint64_t kKeptBack = 64;
+  static constexpr uint64_t kHaltReach = 4;
 
   struct Verdict {
     bool good = true;
@@ -29,6 +30,7 @@ class DoneWatch {
   void ring_off(int line, uint64_t cycle);
   void start_cause(uint64_t cycle, const char* what);
   void drop(uint64_t cycle);
+  void halt(uint64_t cycle);
   void read(uint64_t edge, uint64_t from, bool done);
   std::vector<Verdict> resolve(uint64_t seen_until, uint64_t stepped, bool final);
 
@@ -47,6 +49,7 @@ class DoneWatch {
   std::deque<Event> falls_;
   std::deque<Event> causes_;
   std::deque<uint64_t> drops_;
+  std::deque<uint64_t> halts_;
   std::deque<Read> reads_;
   Verdict judge(const Read& read) const;
   void trim(uint64_t oldest);

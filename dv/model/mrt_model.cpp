@@ -1388,6 +1388,7 @@ void Model::enter(RailState state, uint64_t cycle, const char* why) {
   if (state == rail_) return;
   if (state == RailState::kOff || state == RailState::kLatched || rail_ == RailState::kOff) done_watch_.drop(cycle);
   if (state == RailState::kCalibrate) done_watch_.start_cause(cycle, "startup");
+  if (state == RailState::kFaultOff || state == RailState::kHiccupWait) done_watch_.halt(cycle);
   progress(format("cycle %llu: rail %s -> %s (%s)", ull(cycle), rail_state_name(rail_), rail_state_name(state), why));
   const bool fault_state =
       state == RailState::kFaultOff || state == RailState::kHiccupWait || state == RailState::kLatched;
