@@ -21,9 +21,11 @@ tracking rules and no fault in R22. A review of release 1.0 found R31 to R35
 in the calibration and recovery rules, whose fix of R33 settles R30, and R36
 to R40 in boost and in the cause-log test. A review of the fixes of that
 release found R41 to R43 in boost and in the protection responses, and gave
-R40 its fix. R44 was found by a new assertion of the boost arming. The table below gives each
-failing case, its severity, the fix and the test or run that covers it. A
-case whose test is not written yet says so.
+R40 its fix. R44 was found by a new assertion of the boost arming. A review
+of release 1.1 found R45 to R50 and R52, and R51 was found by the on-time
+unit tests once R47 was fixed. The table below gives each failing case, its
+severity, the fix and the test or run that covers it. A case whose test is
+not written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -542,6 +544,104 @@ case whose test is not written yet says so.
        that completes the specified run arms boost.
      - The loop checker's ``boost_armed_a`` assertion and the bench's
        STATUS.BOOST_ARMED check on every STATUS read of the boost tests
+   * - R45
+     - A phase in fine mode is taken out inside a pulse and added back in the
+       cycles after its take-out attempt has written its first code (32) and
+       before its ring is enabled. The line reads ready, the phase enters
+       rotation on code 32, the add aborts the attempt, and the restore of its
+       code (37) never lands because the phase has started. It runs 62 pulses
+       on 32, and the restore also blocks every queued delta. Without a start
+       waiting, its trim jumps from 32 to its code in one step in rotation.
+     - high
+     - A line is not ready from the cycle in which an attempt is started or
+       retried on it to its result or abort, nor while a restore or a delta
+       is pending, so a returning phase in fine mode enters rotation only
+       after the abort and the restore.
+     - ``recov_addback_attempt_start_d2`` to ``_d4``,
+       ``recov_addback_attempt_boost_d2`` to ``_d4``, ``tb_cal_add_at_first_code``,
+       ``tb_cal_add_at_command_start``, the calibration checker's
+       ``fine_entry_line_free`` and the hand-off proof's ``ready_line_free``
+   * - R46
+     - A fine pulse is cut by clearing RAIL_EN two cycles after its start, and
+       the rail is enabled again at once, or CAL_CTRL START is written with
+       the rail off. The startup attempts ask every line for code 32, and the
+       cut phase's line follows only at its nominal pulse-done, so the SAR
+       checker's two-cycle rule fires.
+     - medium
+     - The hand-off treats a pulse cut by the stage disable as over from the
+       cut, because its pulse and launch flops are cleared and it cannot
+       launch again, so the line follows the attempt at once.
+     - ``recov_cut_pulse_rail_restart``, ``recov_cut_pulse_cal_start``,
+       ``tb_cal_cut_fine_pulse``
+   * - R47
+     - At VID_TARGET 3026, TSW 39347 and VIN_AVG 3000, R x TSW / (16 x V) is
+       2480.50046 and BASE_TON read 2480. The truncated reciprocal made the
+       product low by up to R x TSW / 2^37, and exact halves rounded down.
+     - medium
+     - The reciprocal is floor(2^41 / V), formed two bits a cycle, and the
+       product uses Q + 1 with a shift of 45. Its error is below half the
+       spacing of the values that can round differently, so BASE_TON is the
+       correctly rounded value for every register value, an exact half
+       rounding up. The model scores it exactly and every pulse within half
+       a fine LSB.
+     - ``top_ton_round_1v513``, ``tb_ontime_ton_rounding``,
+       ``tb_ontime_ton_exact`` (the arithmetic against exact rounding)
+   * - R48
+     - PHASE_EN bit p is clear when RAIL_EN is set, and set and committed in
+       REGULATE. STATUS.CAL_DONE falls for as long as the bit stays set, and a
+       later clear raises IRQ_STATUS.CAL_DONE a second time.
+     - medium
+     - The rail state machine holds the end of the startup calibration from
+       the CALIBRATE exit to the next entry to OFF, and the status bit and the
+       interrupt follow that flag.
+     - ``top_cal_done_phase_en``, the register checker's CAL_DONE
+       assertions and the rail proof
+   * - R49
+     - In REGULATE every phase is taken out by PHASE_EN. The loop's request
+       stays pending with no phase to serve it, so the timing group never
+       finds its safe point and the PHASE_EN write that brings the phases
+       back never applies while the rail stays up.
+     - high
+     - The timing group's safe point also holds in a cycle in which no phase
+       is in rotation and none enters it at the next edge. The held request
+       is served by the first phase that returns.
+     - ``recov_phase_en_all_out_coarse``, ``recov_phase_en_all_out_fine``, the
+       sequencer proof's ``safe`` task and the register checker
+   * - R50
+     - The constraints bounded only the pulse gate inside the fine on-time.
+       The launch path and the PWM-rise path met only the general output
+       delay, so a layout in which one leaves 300 ps after the other passes
+       sign-off, and that skew moves by about a fine LSB between corners.
+     - medium
+     - Each phase's PWM-rise and launch paths are bounded from the clock pins
+       of their flops, and their difference must lie in a window of 30 ps at
+       both corners. The layout report gives both paths, their difference and
+       the gate for every phase and corner, and fails on a missing line or a
+       value outside its bound. The router's timer does not evaluate the
+       window (see Known issues in the README).
+     - ``make pnr``, ``pnr_report_reader``
+   * - R51
+     - A fine pulse on a stopped line ends at C+2, and the stages are disabled
+       in cycle S+C+2 or S+C+3. The cut flag was keyed on busy, so the pulse
+       lost its missing verdict although the disable came after it ended.
+     - medium
+     - Only a start refused by the disable or a pulse flop cleared by it marks
+       a cut.
+     - ``tb_ontime_random_1``
+   * - R52
+     - The on-time accuracy was measured with each line's insertion delay
+       known exactly, fixed over temperature and written into INS_OFFSET.
+       Nothing in the design measures the insertion delay, so with one
+       characterized INS_OFFSET and a 35 % process spread the on-time misses
+       by up to 1.59 fine LSB.
+     - high
+     - None in this release. The bench's lines now spread and drift their
+       insertion delay with the taps, INS_OFFSET is written from one
+       characterized value, and the miss is listed with its figures. The
+       specification states the condition on INS_OFFSET under which the
+       accuracy holds.
+     - ``top_startup_seed1`` to ``6`` (known issues),
+       ``top_startup_ins_matched_seed1``
 
 Droop and power controller
 --------------------------
