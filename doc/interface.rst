@@ -1107,6 +1107,18 @@ O(p) and MIN_ON are taken from cycle S-2. A MIN_ON of 0 acts as 1. The
 insertion offset removes the line's own launch-to-output delay, net of the
 PWM path, so the pulse width is T(p) x 156.25 ps plus the line's residual.
 
+Nothing in the block measures a line's insertion delay, because the ring
+calibration runs through the 16 taps alone. The on-time error of a fine pulse
+is therefore its line's insertion gap (the insertion delay at the present
+temperature less O(p) x 156.25 ps) plus the error of the taps and their
+calibration, which was at most 0.28 fine LSB on the testbench's lines over a
+temperature ramp of 25 C to 105 C in 2 ms and 0.68 fine LSB over the same
+ramp in 1 ms. The ±1 fine LSB of on-time accuracy therefore needs every
+INS_OFFSET within about 0.7 fine LSB (110 ps) of its own line's insertion
+delay, over the whole temperature range. One value characterized for every
+line does not meet that across a 35 % process spread, which moves a 625 ps
+insertion delay by up to 220 ps.
+
 In coarse-only mode the offset is not applied and the count is the on-time
 rounded to the nearest cycle: C = min((clamp(BASE_TON + B(p), MIN_ON x 16,
 8191) + 8) >> 4, 511).
