@@ -311,6 +311,34 @@ because the feature or the test is not built yet.
        or by an over-temperature shutdown, and a restart
      - ``top_takeout_drain_rail_off``, ``top_takeout_drain_shutdown``
      - written
+   * - A phase in fine mode added back 2 to 4 cycles after the pulse-done
+       that starts its take-out attempt, with and without a boost start
+       waiting, returning on its last good trim with its ring off
+     - ``recov_addback_attempt_start_d2`` to ``_d4``,
+       ``recov_addback_attempt_boost_d2`` to ``_d4``,
+       ``tb_cal_add_at_first_code``, ``tb_cal_add_at_command_start``
+     - written
+   * - A fine pulse cut by a RAIL_EN clear two cycles after its start, with
+       the rail enabled again at once or a CAL_CTRL start with the rail off
+     - ``recov_cut_pulse_rail_restart``, ``recov_cut_pulse_cal_start``,
+       ``tb_cal_cut_fine_pulse``
+     - written
+   * - STATUS.CAL_DONE and IRQ_STATUS.CAL_DONE through PHASE_EN sets and
+       clears in REGULATE
+     - ``top_cal_done_phase_en``
+     - written
+   * - Every phase taken out of a running rail by PHASE_EN and brought back
+       150 or 400 cycles later, coarse-only and in fine mode
+     - ``recov_phase_en_all_out_coarse``, ``recov_phase_en_all_out_fine``
+     - written
+   * - BASE_TON in regulation at 1.513 V and TSW 39347, just above a half LSB
+     - ``top_ton_round_1v513``
+     - written
+   * - On-time accuracy with one characterized INS_OFFSET and with each
+       line's own, across 35 % spread
+     - ``top_startup_seed1`` to ``6`` (known issues),
+       ``top_startup_ins_matched_seed1``
+     - written
 
 Measured cover points
 ~~~~~~~~~~~~~~~~~~~~~
