@@ -316,8 +316,8 @@ CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL
 GATE_SIM_SOURCES := $(filter-out %/dut_none.cpp %/model_none.cpp,$(sort $(wildcard $(CURDIR)/dv/sim/*.cpp $(CURDIR)/dv/common/*.cpp))) \
   $(addprefix $(CURDIR)/,$(shell grep -L 'int main' dv/model/*.cpp))
 GATE_TEST_NAMES := top_coarse_600k top_rand_init
-GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12
-GATE_TEST_top_rand_init := startup --phases 8 --vout 0.8 --rand-init 7 --until 500us
+GATE_TEST_top_coarse_600k := regs dv/tests/cases/top_coarse_600k.apb --fsw 600e3 --vout 0.8 --vin 12 --ins-offset-per-line
+GATE_TEST_top_rand_init := startup --phases 8 --vout 0.8 --rand-init 7 --until 500us --ins-offset-per-line
 
 define need_netlist
 @test -f $(GATE_NETLIST_PATH) || { echo "$(1): $(GATE_NETLIST_PATH) is missing"; exit 1; }
