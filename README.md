@@ -14,6 +14,14 @@ release 1.1, which the ID register reports (0x4D520101, MAJOR 1, MINOR 1).
 It adds to release 1.0 the fixes to calibration, recovery, boost and the
 protection responses listed in `doc/design_review.rst` (R31 to R44), among
 them a per-phase valley current limit (ILIM_CFG) and STATUS.BOOST_ARMED.
+Since release 1.1 it also carries the fixes R45 to R51 of the design review
+(a fine phase's return during its take-out attempt, the line of a cut pulse,
+the exactly rounded base on-time, the held STATUS.CAL_DONE, a PHASE_EN commit
+with every phase out, the bounds of the pulse edges in the layout, and the
+verdict of a pulse that ends just before a stage disable). The register map
+is unchanged, so the ID register still reads release 1.1. R52, the on-time
+accuracy with one characterized insertion offset, is a miss (see Known
+issues).
 
 Release 1.1 also adds Murter-DPC (`mrt_dpc_top`), a processor droop-response
 and power-capping controller with its own ID register (0x44500101, release
@@ -56,16 +64,21 @@ and power-capping controller with its own ID register (0x44500101, release
   per phase in each boost interval, and phase add and shed with hysteresis.
   Every shed phase returns on the first error sample above BOOST_CFG.ON.
   One take-out state per phase serves shedding and PHASE_EN alike, so
-  PHASE_EN can change while the rail runs and no pulse is ever cut.
-- On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, rounded to
-  a fine LSB, per-phase balance correction and insertion offset, pulse cut at
-  C + 2 and an end-of-pulse verdict at C + 4.
+  PHASE_EN can change while the rail runs, even with every phase out, and
+  no pulse is ever cut.
+- On-time arithmetic Vref / Vin x Tsw with an iterative reciprocal, correctly
+  rounded to a fine LSB (an exact half rounds up), per-phase balance
+  correction and insertion offset, pulse cut at C + 2 and an end-of-pulse
+  verdict at C + 4.
 - Calibration of nine lines in parallel: Gray ring counters crossed into the
   core clock, a 256-cycle ring health check, a six-step SAR, a verify with
   bracket and distance limits, replica tracking whose passing retries are
   handed on to the phases too, and a trim hand-off of one LSB between pulses.
   A coarse-only phase's attempt writes its codes at any time, because its
   pulses never launch the line, and an attempt takes at most 41,900 cycles.
+  A phase in fine mode returns to rotation only once no attempt holds its
+  line and its last good trim is back on it, and a fine pulse cut by the
+  stage disable frees its line at once.
 - Fault manager with a 16-entry cause log, three retries, coarse-only
   fallback with a background recovery attempt on the line (its retries a
   window or two apart and kept through a hiccup or a shutdown, so a phase
@@ -75,7 +88,8 @@ and power-capping controller with its own ID register (0x44500101, release
   latch, shutdown or hiccup responses to overvoltage, undervoltage,
   overcurrent and over-temperature. A shutdown keeps the rail off for at
   least HICCUP_CFG.WAIT_US, and shutdowns and hiccups share one restart
-  bound that ends in LATCHED.
+  bound that ends in LATCHED. STATUS.CAL_DONE holds the end of the startup
+  calibration until the rail next enters OFF.
 - Current sense with offset and gain correction, a sharing loop and
   telemetry.
 - APB4 registers with shadow groups applied at safe points, and a C header
@@ -115,7 +129,7 @@ You need Verilator 5, slang, Verible, Yosys with SymbiYosys, g++ and Python
 | `make lint` | the RTL's formatting, then Verilator `-Wall` and slang on the four builds of `mrt_top` and both builds of `mrt_dpc_top` |
 | `make elab` | synthesis lint of `mrt_top` and both builds of `mrt_dpc_top`: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests of both blocks |
-| `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger and its take-out states, the rail state machine's off time and restart bound, and the droop and power controller's throttle, event log, limiter and shadow commit |
+| `make formal` | proofs of the SAR, the trim hand-off, the cause log, the pulse bound, the sequencer's pending trigger, timing safe point and take-out states, the rail state machine's off time, restart bound and held CAL_DONE, and the droop and power controller's throttle, event log, limiter and shadow commit |
 | `make simcheck` | the on-time unit tests, `top_fault_stop_600k` and `recov_phase_en_live`, and four `mrt_dpc_sim` tests and the limiter bench of the droop and power controller, with every bound checker, in the team's simulator (see `tools/`) |
 | `make coverage` | tests with line and branch coverage, and the test plan's cover points; given with `test`, as CI does, it is the only run of the tests and `test` takes its verdict |
 | `make mutants` | the mutant table of both blocks |
@@ -153,7 +167,8 @@ with it. The targets are the requirements' figures.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| On-time error after startup, 8 phases, 35 % spread, 3 % tap mismatch, seeds 1 to 6 | 0.58 fine LSB worst | 1 fine LSB | `make test` (`top_startup_seed1` to `6`) |
+| On-time error after startup, 8 phases, 35 % spread, 3 % tap mismatch, one characterized INS_OFFSET (625 ps) on every phase, seeds 1 to 6 | 1.058 to 1.590 fine LSB worst, missed (see Known issues); 0.127 to 0.227 fine LSB beyond each line's insertion gap | 1 fine LSB | `make test` (`top_startup_seed1` to `6`) |
+| The same with INS_OFFSET from each line's own insertion delay at 25 C, seed 1 | 0.489 fine LSB worst | 1 fine LSB | `make test` (`top_startup_ins_matched_seed1`) |
 | Calibration of all eight phases and the replica | 104.3 us after rail enable | 1 ms | `make test` (`top_startup_seed*`) |
 | Power good at 0.80 V | 262.7 us after rail enable | | `make test` (`top_startup_seed*`) |
 | Stopped line to coarse-only, stuck low and stuck high | in soft-start: 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each); in regulation at 60 A: 1.12, 1.05 and 1.74 switching periods | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`, `recov_stop_*`) |
@@ -169,16 +184,18 @@ with it. The targets are the requirements' figures.
 | Load step 20 A to 140 A at 300 kHz with three phases shed, 17 us after power good, ON 10, 20, 30 and 40 mV (the design review's R40, valley limit on) | no cause logged; within 1 % from 13.2, 14.2, 14.6 and 13.7 us after the step to the end of the 500 us run; 40.7 to 40.9 mV undershoot, 9.8 to 13.3 mV overshoot | no protection response, within 1 % within 20 us | `make test` (`top_boost_r40_on10` to `top_boost_r40_on40`) |
 | Persistent per-phase overcurrent, total overcurrent and undervoltage with their response at shutdown (HICCUP_CFG.WAIT_US 20, MAX 3) | three restarts, each FAULT_OFF left exactly at the tick the off-time rule gives (20.2 to 20.8 us after entry), then LATCHED with the cause 14 entry (index 0, action latch); stages and PWM low from F+2 after the cycle F in which each condition rises | every retry bounded | `make test` (`top_prot_oc_phase_restart_bound`, `top_prot_oc_total_restart_bound`, `top_prot_uv_restart_bound`) |
 | Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
-| SAR, trim hand-off, cause log, pulse, pending trigger, take-out and one boost start per phase proofs | every property proved, unbounded (cause log with three slots) | | `make formal` |
+| SAR, trim hand-off (ready only on a free line), cause log, pulse, pending trigger with the timing safe point, take-out, rail state machine (with the held CAL_DONE) and one boost start per phase proofs | every property proved, unbounded (cause log with three slots); a bounded search reaches a timing safe point with a request held | | `make formal` |
 | Line and branch coverage of the RTL of both blocks | 95.8 % of lines (2,776 of 2,898), 96.0 % of branches (2,633 of 2,744) over 303 tests and the two known issues, no exclusion | 90 % | `make coverage` |
 | Test plan cover points of both blocks | 224 of 224 hit over every test (122 of the buck controller, 102 of the droop and power controller), none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants of the buck controller (m001 to m030, deliberate test bugs) killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks, pinned to two cores with `taskset -c 0,1` | commit 1e5dcef: lint, elab, the test and coverage run (37 min 45 s, every test passed) and the proofs passed in 41 min 30 s, and 12 of the 15 mutant shares had passed 80 min 30 s after the start, when this was written; the run had not ended, so its total is not measured (see Known issues). Release 1.0.1 (2fc221d): the whole command passed in 1 h 28 min 25 s with 11,494 CPU seconds on a loaded machine, where a script that kept other work off the two cores also moved some of the run's processes off them (216 % of one core on average) | under 90 min on two cores | `.ci/run` under `taskset -c 0,1` |
-| Synthesis of the full design at 2.5 ns, slow corner | 42,430 cells, 6,871 um2; worst slack before layout +172 ps on the core clock, +1,557 ps on the ring clocks (worst of nine) and +189 ps at the outputs; +145 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
-| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +134.4 ps (WC) and +168.9 ps (BC), worst hold slack +55.8 ps (WC) and +24.1 ps (BC); 49,671 standard cells in the flow's final report, 7,360 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
+| Synthesis of the full design at 2.5 ns, slow corner | 43,024 cells, 6,977 um2; worst slack before layout +147 ps on the core clock, +1,580 ps on the ring clocks (worst of nine) and +192 ps at the outputs; +144 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
+| Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +83.1 ps (WC) and +166.2 ps (BC), worst hold slack +58.7 ps (WC) and +26.7 ps (BC); 50,333 standard cells in the flow's final report, 7,476 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
 | Pulse gate, `dl_eop_i[n]` to `ps_pwm_o[n]` | one AOI21 cell on every phase; after layout the same cell between the port buffers | one cell | `make pulse-gate`, `make pnr` |
-| Pulse gate delay after layout, port buffers and wires included | 62.4 to 65.6 ps at the slow corner (latest path of each phase), 26.4 to 26.7 ps at the fast corner (earliest) | | `make pnr` |
+| Pulse gate delay after layout, port buffers and wires included | 65.3 to 70.0 ps at the slow corner (latest path of each phase), 29.9 to 31.3 ps at the fast corner (earliest) | | `make pnr` |
+| Launch path less PWM-rise path of each phase after layout, clock tree included | -23.0 to -3.6 ps at the slow corner, -11.4 to -6.5 ps at the fast corner; worst spread between the corners 11.6 ps (0.074 fine LSB) | within -30 to 0 ps at both corners | `make pnr` |
+| On-time term between the corners, that spread plus the pulse gate's (latest paths) | 38.2 ps (0.244 fine LSB) worst of the eight phases | | `make pnr` |
 | Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model (the routed netlist was run the same way on release 1.0, not on 1.1) | one top-level test passes | `make gate-test` |
 | Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release (the routed netlist was run the same way on release 1.0, not on 1.1) | every control output known | `make gate-reset` |
 
@@ -212,6 +229,34 @@ good, or 137 us after it with shedding, start with REF_CFG.SS_STEP at 20.
 
 Each item is also in `dv/tests/known_issues.txt` where a test shows it.
 
+- The on-time accuracy of 1 fine LSB is missed with one characterized
+  insertion offset. Nothing in the design measures a line's insertion delay,
+  so a fine pulse is off by its line's insertion gap (the insertion delay
+  less INS_OFFSET x 156.25 ps) plus the error of the taps and their
+  calibration. The bench's lines spread and drift their 625 ps insertion
+  delay with their taps. With INS_OFFSET at 4 (625 ps) on every phase and
+  35 % process spread, the worst error is 1.058 to 1.590 fine LSB over
+  seeds 1 to 6, of which 0.127 to 0.227 fine LSB lies beyond the insertion
+  gap (`top_startup_seed1` to `6`). With INS_OFFSET from each line's own
+  insertion delay at 25 C, rounded to a whole LSB, seed 1 gives 0.489 fine
+  LSB (`top_startup_ins_matched_seed1`), the 25 C to 105 C ramps over 2 ms
+  give 0.529 fine LSB (`top_drift_25_105`, `top_drift_phase_out`), and the
+  ramp over 1 ms with VID changes gives 1.255 fine LSB, 0.678 of it beyond
+  the insertion gap (`top_drift_vid_ramp`). The accuracy therefore holds
+  only with INS_OFFSET within about 0.7 fine LSB of each line's insertion
+  delay across temperature, which needs a per-line characterization and a
+  slower ramp than that test's. Every other test that is not about this
+  accuracy runs with INS_OFFSET from each line's insertion delay
+  (`--ins-offset-per-line`).
+- The window of 30 ps on the difference of each phase's launch path and
+  PWM-rise path is checked by the layout report (`syn/pnr_report.py`), not
+  by the router's timer, which accepts the data checks of the constraints
+  but reports no path for them, so timing repair never acts on the skew.
+  The window held in the layout of this release (worst skew spread between
+  the corners 11.6 ps) on the grouping of each phase's pins and on the
+  structure of the two paths. The pulse gate alone spreads by 33.2 to 36.1 ps
+  between the corners, and the launch and PWM-rise paths only partly offset
+  it, which no constraint guarantees.
 - `recov_shed_boost_in_pulse` fails its rail window by 59.7 mV above the
   reference. The test forces boost by setting BOOST_CFG.ON to 0 for about 20
   cycles at a constant 60 A load at 300 kHz, which starts every pickable
