@@ -734,16 +734,22 @@ void register_file() {
   expect(registers.live(mrt::reg::kIlimCfg) == 0x123, "the limits group applies ILIM_CFG");
 }
 
+// Idle ports at one edge, out of reset from edge 6, every trim at 32
+mrt::PortSample quiet_sample(uint64_t edge) {
+  mrt::PortSample sample;
+  sample.cycle = edge;
+  sample.time_ps = edge * 2500;
+  sample.rst_n = edge > 5;
+  sample.trim.fill(32);
+  return sample;
+}
+
 // A quiet trace with one read of ID, from the model's own ports
 int run_trace(uint32_t id_seen) {
   auto model = mrt::make_reference_model(mrt::ModelOptions{});
   mrt::PortSample sample;
   for (uint64_t edge = 1; edge <= 80; ++edge) {
-    sample = mrt::PortSample{};
-    sample.cycle = edge;
-    sample.time_ps = edge * 2500;
-    sample.rst_n = edge > 5;
-    sample.trim.fill(32);
+    sample = quiet_sample(edge);
     if (edge >= 30 && edge <= 32) {
       sample.psel = true;
       sample.penable = edge >= 31;
@@ -765,11 +771,7 @@ std::string run_status_trace(int error, bool armed_seen) {
   auto model = mrt::make_reference_model(mrt::ModelOptions{});
   mrt::PortSample sample;
   for (uint64_t edge = 1; edge <= 100; ++edge) {
-    sample = mrt::PortSample{};
-    sample.cycle = edge;
-    sample.time_ps = edge * 2500;
-    sample.rst_n = edge > 5;
-    sample.trim.fill(32);
+    sample = quiet_sample(edge);
     sample.adc_valid = edge >= 20 && edge % 16 == 0;
     sample.adc_sample = error;
     if (edge >= 70 && edge <= 72) {
@@ -792,11 +794,7 @@ std::string run_mode_trace(uint32_t fine_bits) {
   auto model = mrt::make_reference_model(mrt::ModelOptions{});
   mrt::PortSample sample;
   for (uint64_t edge = 1; edge <= 140; ++edge) {
-    sample = mrt::PortSample{};
-    sample.cycle = edge;
-    sample.time_ps = edge * 2500;
-    sample.rst_n = edge > 5;
-    sample.trim.fill(32);
+    sample = quiet_sample(edge);
     sample.ring_en = edge >= 20 && edge < 40 ? 1u : 0u;
     sample.pwm = edge >= 70 && edge < 90 ? 1u : 0u;
     sample.launch = edge >= 80 && edge < 82 ? 1u : 0u;
@@ -835,11 +833,7 @@ std::string run_cal_done_trace(bool status_seen, bool irq_seen) {
   auto model = mrt::make_reference_model(mrt::ModelOptions{});
   mrt::PortSample sample;
   for (uint64_t edge = 1; edge <= 140; ++edge) {
-    sample = mrt::PortSample{};
-    sample.cycle = edge;
-    sample.time_ps = edge * 2500;
-    sample.rst_n = edge > 5;
-    sample.trim.fill(32);
+    sample = quiet_sample(edge);
     for (const auto& transfer : transfers) {
       if (edge < transfer.setup || edge > transfer.setup + 2) continue;
       sample.psel = true;
@@ -865,11 +859,7 @@ std::string run_return_trace(bool ring_at_return, uint32_t trim_back) {
   auto model = mrt::make_reference_model(mrt::ModelOptions{});
   mrt::PortSample sample;
   for (uint64_t edge = 1; edge <= 200; ++edge) {
-    sample = mrt::PortSample{};
-    sample.cycle = edge;
-    sample.time_ps = edge * 2500;
-    sample.rst_n = edge > 5;
-    sample.trim.fill(32);
+    sample = quiet_sample(edge);
     const bool out = edge >= 100 && edge < 120;
     sample.ps_en = edge >= 10 ? (out ? 0x2u : 0x3u) : 0u;
     const bool attempt = (edge >= 20 && edge < 40) || (edge >= 105 && edge < 112) || (ring_at_return && edge >= 105 && edge < 122);
