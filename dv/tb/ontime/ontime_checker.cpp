@@ -33,6 +33,9 @@ std::string format(const char* pattern, ...) {
 }  // namespace
 
 void OntimeChecker::finish() {
+  if (starts_refused_ > 0) {
+    checks_.stage_cut.note(std::to_string(starts_refused_) + " starts refused by the stage disable");
+  }
   if (settling_values_ > 0) {
     checks_.base_ton_window.note(std::to_string(settling_values_) +
                                  " cycles after reset showed a BASE_TON between 0 and the MIN_ON floor before the "
@@ -190,8 +193,6 @@ void OntimeChecker::open_pulses(uint64_t cycle) {
                                    phase));
       continue;
     }
-    if (!before.stages_enable) checks_.stimulus.miss(format("start on phase %d with stages disabled", phase));
-
     Pulse pulse;
     pulse.start = cycle;
     pulse.fine = bit(before.fine_mode, phase);
@@ -208,16 +209,43 @@ void OntimeChecker::open_pulses(uint64_t cycle) {
       option.on_time = phase_on_time(pulse.base, balance, pulse.offset, before.min_on, pulse.fine);
       pulse.options.push_back(option);
     }
-    if (!pulse.fine) tap_known_[phase] = false;
+    if (!before.stages_enable) {
+      refuse_start(phase, pulse, cycle);
+    } else if (!pulse.fine) {
+      tap_known_[phase] = false;
+    }
     open_[phase] = pulse;
   }
+}
+
+void OntimeChecker::refuse_start(int phase, Pulse& pulse, uint64_t cycle) {
+  // Open it as a pulse cut in its start cycle, which never rises
+  pulse.cut = true;
+  pulse.refused = true;
+  pulse.cut_edge = cycle;
+  ++starts_refused_;
+  if (!pulse.fine) return;
+
+  // Check the tap, which a refused fine-mode start still sets
+  const uint32_t seen = bench_.outputs_at(cycle).tap[phase];
+  std::string expected;
+  bool good = false;
+  for (const auto& option : pulse.options) {
+    good = good || seen == static_cast<uint32_t>(option.on_time.tap);
+    expected += format(" %d", option.on_time.tap);
+  }
+  checks_.pulse_tap.score(good, format("phase %d start refused in cycle %llu: tap %u, expected one of%s", phase,
+                                       (unsigned long long)(cycle - 1), seen, expected.c_str()));
+  held_tap_[phase] = good ? static_cast<int>(seen) : pulse.options.front().on_time.tap;
+  tap_known_[phase] = true;
 }
 
 void OntimeChecker::take_edges(uint64_t cycle) {
   for (const auto& edge : bench_.take_pwm_edges()) {
     auto& slot = open_[edge.phase];
     if (edge.rising) {
-      const bool good = slot.has_value() && slot->start == cycle && !slot->rose && edge.time_ps == cycle * kPeriodPs;
+      const bool good = slot.has_value() && !slot->refused && slot->start == cycle && !slot->rose &&
+                        edge.time_ps == cycle * kPeriodPs;
       if (good) {
         slot->rose = true;
       } else {
@@ -333,17 +361,28 @@ void OntimeChecker::step_pulse(int phase, uint64_t cycle) {
     int longest = 0;
     for (const auto& option : pulse.options) longest = std::max(longest, option.on_time.count);
     if (pwm || on) flag("pwm or on high after the stages were disabled");
+    if (missing || early) {
+      flag("verdict on a pulse cut by the stage disable");
+      pulse.cut_verdict = true;
+    }
     const bool overdue = offset > static_cast<uint64_t>(longest + kVerdictEdges + 1);
     if (!busy || overdue) {
       if (overdue) checks_.stage_cut.miss(format("phase %d start %llu: busy held after the cut", phase,
                                                  (unsigned long long)pulse.start));
       checks_.pulse_signals.score(pulse.signal_error.empty(), pulse.signal_error);
+      if (pulse.fine) {
+        checks_.verdict.score(!pulse.cut_verdict, format("phase %d start %llu: verdict strobe after the cut in cycle "
+                                                         "%llu, expected none",
+                                                         phase, (unsigned long long)pulse.start,
+                                                         (unsigned long long)(pulse.cut_edge - 1)));
+      }
       earliest_next_[phase] = cycle + kMinOffFloor + std::max<uint32_t>(before.min_off, kMinOffFloor);
-      tap_known_[phase] = false;
+      if (!pulse.refused) tap_known_[phase] = false;
       PulseSummary summary;
       summary.phase = phase;
       summary.start = pulse.start;
       summary.cut = true;
+      summary.refused = pulse.refused;
       summary.fine = pulse.fine;
       closed_.push_back(summary);
       open_[phase].reset();
@@ -512,6 +551,9 @@ void OntimeChecker::check_eop_level(uint64_t cycle) {
 }
 
 std::string describe_pulse(const PulseSummary& pulse) {
+  if (pulse.refused) {
+    return format("phase %d start %llu refused by the stages", pulse.phase, (unsigned long long)pulse.start);
+  }
   if (pulse.cut) return format("phase %d start %llu cut by the stages", pulse.phase, (unsigned long long)pulse.start);
   return format("phase %d start %llu %s C=%d k=%d T=%d O=%d width %llu ps%s%s", pulse.phase,
                 (unsigned long long)pulse.start, pulse.fine ? "fine" : "coarse", pulse.count, pulse.tap,

@@ -22,6 +22,7 @@ struct PulseSummary {
   int offset = 0;
   bool fine = false;
   bool cut = false;
+  bool refused = false;
   uint64_t width_ps = 0;
   bool missing = false;
   bool early = false;
@@ -102,7 +103,9 @@ class OntimeChecker {
     bool expect_early = false;
 
     bool cut = false;
+    bool refused = false;
     uint64_t cut_edge = 0;
+    bool cut_verdict = false;
     std::string signal_error;
   };
 
@@ -114,6 +117,7 @@ class OntimeChecker {
   std::array<bool, kPhases> tap_known_{};
   std::vector<PulseSummary> closed_;
   uint64_t pulses_scored_ = 0;
+  uint64_t starts_refused_ = 0;
   uint64_t settling_values_ = 0;
   bool offset_matched_ = false;
 
@@ -135,6 +139,7 @@ class OntimeChecker {
   void open_pulses(uint64_t cycle);
   void take_edges(uint64_t cycle);
   void step_pulse(int phase, uint64_t cycle);
+  void refuse_start(int phase, Pulse& pulse, uint64_t cycle);
   void resolve(int phase, Pulse& pulse, int count, uint64_t cycle);
   void close(int phase, Pulse& pulse);
   void check_idle(uint64_t cycle);
