@@ -316,6 +316,52 @@ void stages_drop(Driver& driver, uint64_t) {
   driver.print_pulses();
 }
 
+// Stage disables around the clear of the pulse flop, and a start the disable refuses
+void cut_after_pulse(Driver& driver, uint64_t) {
+  constexpr uint32_t kMask = 0x2A;
+  begin(driver, kAllPhases);
+  LineSetup stuck_low = normal_line(500.0, 60.0);
+  stuck_low.mode = LineMode::kStuckLow;
+  LineSetup stuck_high = stuck_low;
+  stuck_high.mode = LineMode::kStuckHigh;
+  driver.bench().set_line(1, stuck_low);
+  driver.bench().set_line(5, stuck_high);
+  driver.run(8);
+  const int base = exact_base_ton(kCodeDefault, kTswDefault, kVin12V, 8);
+  const int count = phase_on_time(base, 0, 0, 8, true).count;
+  std::printf("phase 1 stuck low, phase 3 normal, phase 5 stuck high, C=%d\n", count);
+
+  // Disable the stages from cycle S+C+after for a number of cycles
+  for (int after : {1, 2, 3}) {
+    for (int hold : {1, 4}) {
+      std::printf("stages disabled from cycle S+C+%d for %d cycles\n", after, hold);
+      driver.start(kMask);
+      driver.run(static_cast<uint64_t>(count + after));
+      driver.next().stages_enable = false;
+      driver.run(static_cast<uint64_t>(hold));
+      driver.next().stages_enable = true;
+      driver.wait_idle();
+      driver.print_pulses();
+    }
+  }
+
+  // Strobe starts with the stages disabled and a balance that moves the tap
+  std::printf("start strobes with the stages disabled\n");
+  driver.next().correction.fill(5);
+  driver.next().stages_enable = false;
+  driver.start(kMask);
+  driver.next().stages_enable = true;
+  driver.run(static_cast<uint64_t>(count + 8));
+  driver.print_pulses();
+
+  std::printf("pulses after the refused starts\n");
+  driver.next().correction.fill(0);
+  driver.run(2);
+  driver.start(kMask);
+  driver.wait_idle();
+  driver.print_pulses();
+}
+
 // Reset in mid-pulse, then a start in the first cycle after release
 void reset_pulse(Driver& driver, uint64_t) {
   begin(driver, 0x0F);
@@ -490,6 +536,7 @@ const std::vector<Case>& cases() {
       {"balance_offset", 30000, with({"offset_residual", "pwm_command", "pulse_tap"}), balance_offset},
       {"boost", 20000, with({"pulse_tap", "verdict"}), boost},
       {"stages_drop", 20000, with({"stage_cut"}), stages_drop},
+      {"cut_after_pulse", 20000, with({"stage_cut", "verdict", "pulse_tap"}), cut_after_pulse},
       {"reset_pulse", 20000, with({"reset_cut"}), reset_pulse},
       {"random", 260000, with({"verdict", "pulse_tap"}), random_traffic},
   };
