@@ -90,7 +90,7 @@ std::vector<Result> Model::results_of(int line) const {
 int64_t Model::attempt_first_window(int line) const {
   const LineRecord& record = lines_[line];
   if (!record.busy || !phase_known_) return kNoWindow;
-  const uint64_t enable = first_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, UINT64_MAX);
+  const uint64_t enable = attempt_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, UINT64_MAX);
   if (enable == 0) return kNoWindow;
   for (const auto& change : record.trims) {
     if (change.first > enable + kHealthCycles) {
@@ -114,20 +114,31 @@ int Model::trim_at(int line, uint64_t cycle) const {
   return value;
 }
 
-uint64_t Model::first_enable(int line, uint64_t from, uint64_t to) const {
+uint64_t Model::attempt_enable(int line, uint64_t from, uint64_t to) const {
+  // Take the last enable, as the ring stays enabled to the end of the
+  // attempt. A replica that has just passed can enable its ring for tracking
+  // in the first cycles of an attempt, which then stops the ring for a cycle
+  // and enables it again.
   bool level = false;
+  uint64_t rise = 0;
   for (const auto& change : lines_[line].ring_en) {
     if (change.first > to) break;
-    if (change.first < from) {
-      level = change.second;
-      continue;
-    }
-    if (change.second) return change.first;
-    level = false;
+    if (change.first >= from && change.second) rise = change.first;
+    level = change.second;
   }
+  if (rise != 0) return rise;
 
   // A ring still running from tracking counts as enabled at the start
   return level ? from : 0;
+}
+
+bool Model::ring_at(int line, uint64_t cycle) const {
+  bool level = false;
+  for (const auto& change : lines_[line].ring_en) {
+    if (change.first > cycle) break;
+    level = change.second;
+  }
+  return level;
 }
 
 int64_t Model::window_index(int64_t cycle) const {
@@ -310,7 +321,7 @@ void Model::observe(CalBench& bench) {
     LineRecord& record = lines_[line];
     if (record.trims.back().second != out.trim[line]) {
       record.trims.push_back({now, out.trim[line]});
-      const uint64_t enable = first_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, now);
+      const uint64_t enable = attempt_enable(line, record.start_cycle > 2 ? record.start_cycle - 2 : 0, now);
       if (bit(prev.busy, line) && bit(out.busy, line) && !bit(out.result_valid, line) && enable != 0 &&
           now > enable + kHealthCycles) {
         learn_gap(now, line);
@@ -576,7 +587,7 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
   std::vector<Outcome> outcomes;
   bool ended = false;
 
-  const uint64_t en = first_enable(line, start > 2 ? start - 2 : 0, result.cycle);
+  const uint64_t en = attempt_enable(line, start > 2 ? start - 2 : 0, result.cycle);
   if (en == 0 && !bit(bench.out().ring_en, line) && trim_at(line, start) != 32) {
     attempt.miss(where(line) + "attempt without its ring enabled");
     return;
@@ -584,6 +595,21 @@ void Model::judge_attempt(CalBench& bench, int line, uint64_t start, const Resul
   const int64_t enable = en != 0 ? static_cast<int64_t>(en) : static_cast<int64_t>(start);
   sar.score(trim_at(line, static_cast<uint64_t>(enable)) == 32,
             where(line) + text("ring enabled at trim %lld", trim_at(line, static_cast<uint64_t>(enable))));
+
+  // Check the restart of a tracking ring. The attempt starts in the cycle
+  // before BUSY rises, and R is its third edge at trim 32, else its fourth
+  // edge after one cycle with the ring stopped.
+  if (line == kReplica && start > 0 && ring_at(line, start)) {
+    const bool at_32 = trim_at(line, start - 1) == 32;
+    const uint64_t edge = start + (at_32 ? 2 : 3);
+    bool good = ring_at(line, edge) && trim_at(line, edge - 1) == 32 && result.cycle > edge;
+    for (uint64_t cycle = start; cycle < edge; ++cycle) good = good && ring_at(line, cycle) == (at_32 || cycle + 1 < edge);
+    sar.score(good, where(line) + text("attempt from %lld on the tracking ring at trim %lld: ring %lld%lld%lld",
+                                       (long long)start, trim_at(line, start - 1), ring_at(line, start + 1),
+                                       ring_at(line, start + 2), ring_at(line, start + 3)) +
+                        text("%lld in the cycles from %lld, trim %lld", ring_at(line, start + 4), (long long)start + 1,
+                             trim_at(line, edge - 1)));
+  }
 
   // Add an outcome, ending the list at a certain failure
   auto add = [&](int cause, int64_t from, int64_t to, int code, bool certain, bool early = false) {

@@ -168,7 +168,8 @@ class Model {
   uint64_t glitch_tracking_seen_ = 0;
 
   int trim_at(int line, uint64_t cycle) const;
-  uint64_t first_enable(int line, uint64_t from, uint64_t to) const;
+  uint64_t attempt_enable(int line, uint64_t from, uint64_t to) const;
+  bool ring_at(int line, uint64_t cycle) const;
   void learn_gap(uint64_t cycle, int line);
   void hold_retry(int line, uint64_t answer);
   void drop_retry(int line, uint64_t now);
