@@ -591,6 +591,51 @@ std::vector<Case> build_cases() {
                     ctx.expect.score((bench.out().passed & (mask | 0x002)) == (mask | 0x002),
                                      "CAL_RESULT.PASSED misses a masked line");
                   }});
+  // CAL_CTRL on the replica in OFF, then the rail enabled during the attempt or as tracking begins
+  list.push_back({"replica_command_then_rail", 1000000, 0.35, [](Context& ctx) {
+                    CalBench& bench = ctx.bench;
+                    const uint32_t mask = 1u << kReplica | 0x003;
+                    struct Round {
+                      int delay;
+                      bool at_32;
+                    };
+                    const Round rounds[] = {{-1, false}, {0, false}, {1, false}, {2, false}, {0, true}, {1, true}};
+                    for (const Round& round : rounds) {
+                      if (round.at_32) bench.place_code(kReplica, 32, bench.in.cfg.target + 0.4);
+                      power_on(ctx);
+                      bench.cal_ctrl(mask);
+                      wait_for(ctx, [&] { return bench.out().busy == mask; }, 4, "attempts on the masked lines");
+
+                      // Enable the rail in the replica's first SAR window, or a few cycles after its result
+                      if (round.delay < 0) {
+                        wait_for(ctx, [&] { return ctx.model.attempt_first_window(kReplica) != kNoWindow; }, 30000,
+                                 "SAR windows of the replica");
+                      } else {
+                        wait_for(ctx, [&] { return (bench.out().result_valid >> kReplica & 1u) != 0; },
+                                 kStartupBudget, "result of the replica");
+                        bench.run_cycles(static_cast<uint64_t>(round.delay));
+                      }
+                      const size_t before = finished(ctx, kReplica);
+                      progress(ctx, round.delay < 0
+                                        ? std::string("rail enabled during the replica's command attempt")
+                                        : format("rail enabled %lld cycles after the replica's result at code %lld",
+                                                 round.delay, bench.out().table[kReplica].code));
+                      start_rail(ctx);
+                      bench.run_cycles(64);
+                      expect_pass(ctx, kAllLines, "startup after the command");
+                      ctx.expect.score(finished(ctx, kReplica) == before + 1,
+                                       format("replica finished %lld attempts in startup, expected 1",
+                                              (long long)(finished(ctx, kReplica) - before)));
+                      ctx.expect.score(!round.at_32 || bench.out().table[kReplica].code == 32,
+                                       format("replica placed at code 32 passed at %lld",
+                                              bench.out().table[kReplica].code));
+                      bench.run_cycles(2 * kFrameCycles);
+                      ctx.expect.score(ctx.model.tracking(), "replica not tracking after startup");
+                      bench.rail(kRailOff);
+                      bench.run_cycles(16);
+                    }
+                  }});
+
   // CAL_STATUS.DONE stays low until a failed line in OFF has passed its held retry
   list.push_back({"cal_ctrl_done_retry", 400000, 0.35, [](Context& ctx) {
                     CalBench& bench = ctx.bench;
