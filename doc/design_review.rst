@@ -627,7 +627,7 @@ not written yet says so.
      - medium
      - Only a start refused by the disable or a pulse flop cleared by it marks
        a cut.
-     - ``tb_ontime_random_1``
+     - ``tb_ontime_cut_after_pulse``, ``tb_ontime_random_1``
    * - R52
      - The on-time accuracy was measured with each line's insertion delay
        known exactly, fixed over temperature and written into INS_OFFSET.

@@ -331,6 +331,15 @@ because the feature or the test is not built yet.
        150 or 400 cycles later, coarse-only and in fine mode
      - ``recov_phase_en_all_out_coarse``, ``recov_phase_en_all_out_fine``
      - written
+   * - Stage disables one, two and three cycles after a fine pulse's coarse
+       count on stuck-low, good and stuck-high lines, and starts refused by
+       the disable
+     - ``tb_ontime_cut_after_pulse``
+     - written
+   * - CAL_CTRL start of the replica with the rail off, the rail enabled
+       during its attempt or just after its pass while it tracks
+     - ``tb_cal_replica_command_then_rail``
+     - written
    * - BASE_TON in regulation at 1.513 V and TSW 39347, just above a half LSB
      - ``top_ton_round_1v513``
      - written
