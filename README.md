@@ -196,8 +196,8 @@ with it. The targets are the requirements' figures.
 | Pulse gate delay after layout, port buffers and wires included | 65.3 to 70.0 ps at the slow corner (latest path of each phase), 29.9 to 31.3 ps at the fast corner (earliest) | | `make pnr` |
 | Launch path less PWM-rise path of each phase after layout, clock tree included | -23.0 to -3.6 ps at the slow corner, -11.4 to -6.5 ps at the fast corner; worst spread between the corners 11.6 ps (0.074 fine LSB) | within -30 to 0 ps at both corners | `make pnr` |
 | On-time term between the corners, that spread plus the pulse gate's (latest paths) | 38.2 ps (0.244 fine LSB) worst of the eight phases | | `make pnr` |
-| Synthesized netlist in `top_coarse_600k` and `top_rand_init` | both pass, with every check of the bench and the reference model (the routed netlist was run the same way on release 1.0, not on 1.1) | one top-level test passes | `make gate-test` |
-| Synthesized netlist from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release (the routed netlist was run the same way on release 1.0, not on 1.1) | every control output known | `make gate-reset` |
+| Synthesized and routed netlists in `top_coarse_600k` and `top_rand_init` | both pass on both netlists, with every check of the bench and the reference model | one top-level test passes | `make gate-test`, and with `GATE_NETLIST` set to the routed netlist |
+| Synthesized and routed netlists from unknown state | every output at its specified reset value while in reset, and every output known for 400 cycles after release, on both netlists | every control output known | `make gate-reset`, and with `GATE_NETLIST` set to the routed netlist |
 
 Boost against BOOST_CFG.EN at 0, undershoot and overshoot in mV, with OFF at
 half of ON, 8 phases at 0.8 V, the steps 20 A to 140 A at 1 A/ns and the
