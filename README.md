@@ -171,19 +171,19 @@ with it. The targets are the requirements' figures.
 | The same with INS_OFFSET from each line's own insertion delay at 25 C, seed 1 | 0.489 fine LSB worst | 1 fine LSB | `make test` (`top_startup_ins_matched_seed1`) |
 | Calibration of all eight phases and the replica | 104.3 us after rail enable | 1 ms | `make test` (`top_startup_seed*`) |
 | Power good at 0.80 V | 262.7 us after rail enable | | `make test` (`top_startup_seed*`) |
-| Stopped line to coarse-only, stuck low and stuck high | in soft-start: 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each); in regulation at 60 A: 1.12, 1.05 and 1.74 switching periods | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`, `recov_stop_*`) |
+| Stopped line to coarse-only, stuck low and stuck high | in soft-start: 1.4 us at 1.5 MHz, 2.5 us at 600 kHz, 4.6 us at 300 kHz (worst of each); in regulation at 60 A: 1.09, 1.04 and 1.73 switching periods | three switching periods (2, 5 and 10 us) | `make test` (`top_fault_stop_*`, `top_fault_stuck_high_*`, `recov_stop_*`) |
 | Runaway line at startup to give-up | 0.71 us after the first attempt | 50 us | `make test` (`top_fault_runaway_startup`) |
-| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.63 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.94 mV on a single-phase rail at 20 A; 3.33 mV worst for PHASE_EN take-outs and add-backs and CAL_CTRL starts at 60 A; 4.89 mV worst for 30 us line stops through a hiccup or a shutdown, scored while power good is high | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse` and `recov_shed_boost_step_in_pulse`, known issues) |
-| Background retries in regulation | 13.0 to 20.6 us apart; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
+| Rail deviation through each recovery, scored from 20 us before the event to the end of the run | 1.62 mV worst at 60 A for line stops (stuck low at 300 kHz, 600 kHz and 1.5 MHz, stuck high, 20 us stops), 1.86 mV on a single-phase rail at 20 A; 5.02 mV worst for PHASE_EN take-outs and add-backs, CAL_CTRL starts and a fine pulse cut by a RAIL_EN clear at 60 A; 9.75 mV for the add-backs during a take-out attempt under a forced boost at 1 MHz and 70 A; 8.31 mV for a shed inside a pulse; 2.66 mV with every phase taken out and returned at 5 A; 4.79 mV worst for 30 us line stops through a hiccup or a shutdown, scored while power good is high | 20 mV | `make test` (`recov_*`, except `recov_shed_boost_in_pulse` and `recov_shed_boost_step_in_pulse`, known issues) |
+| Background retries in regulation | 5,132 to 8,221 cycles (12.8 to 20.6 us) from each failure to its retry; a line that stops for 20 us passes a retry and its phase returns to fine mode | | `make test` (`recov_stop_*`, `recov_transient_*`) |
 | Error sample to PWM | 6 cycles | 8 cycles | `make test` (`top_latency`, `top_latency_kp6`) |
-| Load step 20 A to 140 A at 600 kHz | 39.3 mV undershoot, 13.8 us to within 1 % | | `make test` (`top_step_600k`) |
-| Load step 20 A to 140 A with boost at 600 kHz (ON 20 mV, step 17 us after power good) | 41.84 mV undershoot, boost held for 7.28 us, or 8.64 us with OFF at 5 mV | | `make test` (`top_boost_step`, `top_boost_step_held`) |
-| Load step 20 A to 140 A with boost at 300 kHz with two phases shed (ON 30 mV and 20 mV, step 137 us after power good) | 39.94 mV undershoot and 9.3 mV overshoot; boost does not set, because the loop saturates before the error passes ON, and the shed phases return on the first sample above ON | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
-| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 12.7 us (ON 10 mV) and 13.1 us (ON 20 to 50 mV) after the step to the end of the 300 us run (limit 20 us); 42.20 to 42.45 mV undershoot and 9.57 to 10.19 mV overshoot; boost sets only at ON 10 mV | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
-| The same step at 600 kHz and 1.5 MHz with ON 10 mV, and at 300 kHz with SETTLE 127 or with OFF (30 mV) above ON (20 mV) | within 1 % from 7.9, 13.6, 13.1 and 13.1 us after the step to the end of the run | within 20 us | `make test` (`top_boost_settle_600k_on10`, `top_boost_settle_1m5_on10`, `top_boost_settle_300k_settle127`, `top_boost_settle_300k_off_above`) |
-| Load step 20 A to 140 A at 300 kHz with three phases shed, 17 us after power good, ON 10, 20, 30 and 40 mV (the design review's R40, valley limit on) | no cause logged; within 1 % from 13.2, 14.2, 14.6 and 13.7 us after the step to the end of the 500 us run; 40.7 to 40.9 mV undershoot, 9.8 to 13.3 mV overshoot | no protection response, within 1 % within 20 us | `make test` (`top_boost_r40_on10` to `top_boost_r40_on40`) |
+| Load step 20 A to 140 A at 600 kHz | 39.6 mV undershoot, 13.7 us to within 1 % | | `make test` (`top_step_600k`) |
+| Load step 20 A to 140 A with boost at 600 kHz (ON 20 mV, step 17 us after power good) | 41.72 mV undershoot, boost held for 7.32 us, or 8.64 us with OFF at 5 mV | | `make test` (`top_boost_step`, `top_boost_step_held`) |
+| Load step 20 A to 140 A with boost at 300 kHz with two phases shed (ON 30 mV and 20 mV, step 137 us after power good) | 40.00 mV undershoot and 9.4 mV overshoot; boost does not set, because the loop saturates before the error passes ON, and the shed phases return on the first sample above ON | | `make test` (`top_boost_step_shed`, `top_boost_step_shed_on40`) |
+| Load step 20 A to 140 A with boost at 300 kHz, ON 10, 20, 30, 40 and 50 mV with OFF at half of ON | within 1 % from 12.7 us (ON 10 mV) and 13.1 us (ON 20 to 50 mV) after the step to the end of the 300 us run (limit 20 us); 41.97 to 42.21 mV undershoot and 9.64 to 10.34 mV overshoot; boost sets only at ON 10 mV | | `make test` (`top_boost_settle_on10` to `top_boost_settle_on50`) |
+| The same step at 600 kHz and 1.5 MHz with ON 10 mV, and at 300 kHz with SETTLE 127 or with OFF (30 mV) above ON (20 mV) | within 1 % from 7.9, 13.3, 13.1 and 13.1 us after the step to the end of the run | within 20 us | `make test` (`top_boost_settle_600k_on10`, `top_boost_settle_1m5_on10`, `top_boost_settle_300k_settle127`, `top_boost_settle_300k_off_above`) |
+| Load step 20 A to 140 A at 300 kHz with three phases shed, 17 us after power good, ON 10, 20, 30 and 40 mV (the design review's R40, valley limit on) | no cause logged; within 1 % from 8.8, 13.4, 14.5 and 14.5 us after the step to the end of the 500 us run; 42.7 to 42.9 mV undershoot, 10.7 to 13.7 mV overshoot | no protection response, within 1 % within 20 us | `make test` (`top_boost_r40_on10` to `top_boost_r40_on40`) |
 | Persistent per-phase overcurrent, total overcurrent and undervoltage with their response at shutdown (HICCUP_CFG.WAIT_US 20, MAX 3) | three restarts, each FAULT_OFF left exactly at the tick the off-time rule gives (20.2 to 20.8 us after entry), then LATCHED with the cause 14 entry (index 0, action latch); stages and PWM low from F+2 after the cycle F in which each condition rises | every retry bounded | `make test` (`top_prot_oc_phase_restart_bound`, `top_prot_oc_total_restart_bound`, `top_prot_uv_restart_bound`) |
-| Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 19.01 mV undershoot with boost, 38.67 mV without; over 5 us: 13.12 mV with boost, 30.43 mV without; within 1 % 8.9 us and 9.2 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
+| Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 18.89 mV undershoot with boost, 38.93 mV without; over 5 us: 13.32 mV with boost, 30.38 mV without; within 1 % 9.2 us and 9.0 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off (ready only on a free line), cause log, pulse, pending trigger with the timing safe point, take-out, rail state machine (with the held CAL_DONE) and one boost start per phase proofs | every property proved, unbounded (cause log with three slots); a bounded search reaches a timing safe point with a request held | | `make formal` |
 | Line and branch coverage of the RTL of both blocks | 95.8 % of lines (2,776 of 2,898), 96.0 % of branches (2,633 of 2,744) over 303 tests and the two known issues, no exclusion | 90 % | `make coverage` |
 | Test plan cover points of both blocks | 224 of 224 hit over every test (122 of the buck controller, 102 of the droop and power controller), none waived | every point hit or waived with a reason | `make coverage` |
@@ -209,11 +209,11 @@ thirds of it.
 
 | Case | EN 0 | ON 10 mV | ON 20 mV | ON 30 mV | ON 40 mV | ON 50 mV |
 |---|---|---|---|---|---|---|
-| Step, 300 kHz | 42.45 / 10.19 | 42.20 / 9.57 | 42.45 / 10.19 | 42.45 / 10.19 | 42.45 / 10.19 | 42.45 / 10.19 |
-| Step, 600 kHz | 41.85 / 12.30 | 41.84 / 1.03 | 41.84 / 0.87 | 41.85 / 12.30 | 41.85 / 12.30 | 41.85 / 12.30 |
-| Step, 1.5 MHz | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 | 41.39 / 12.16 |
-| Ramp over 1 us | 38.67 / 12.43 | 19.01 / 9.66 | 36.78 / 0.89 | 33.87 / 2.33 | 38.67 / 12.43 | 38.67 / 12.43 |
-| Ramp over 5 us | 30.43 / 11.67 | 13.12 / 11.51 | 21.14 / 6.36 | 30.43 / 7.78 | 30.43 / 11.67 | 30.43 / 11.67 |
+| Step, 300 kHz | 42.21 / 10.34 | 41.97 / 9.64 | 42.21 / 10.34 | 42.21 / 10.34 | 42.21 / 10.34 | 42.21 / 10.34 |
+| Step, 600 kHz | 41.73 / 12.19 | 41.72 / 0.97 | 41.72 / 0.95 | 41.73 / 12.19 | 41.73 / 12.19 | 41.73 / 12.19 |
+| Step, 1.5 MHz | 40.80 / 12.23 | 40.80 / 12.23 | 40.80 / 12.23 | 40.80 / 12.23 | 40.80 / 12.23 | 40.80 / 12.23 |
+| Ramp over 1 us | 38.93 / 12.39 | 18.89 / 9.39 | 36.90 / 0.75 | 34.42 / 2.30 | 38.93 / 12.39 | 38.93 / 12.39 |
+| Ramp over 5 us | 30.38 / 11.70 | 13.32 / 11.47 | 21.27 / 6.26 | 30.38 / 7.73 | 30.38 / 11.70 | 30.38 / 11.70 |
 
 Where a cell equals the EN 0 run, boost did not set: the loop saturated
 before the error passed ON, or the error never reached it. Release 1.0 gave
@@ -257,7 +257,7 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   structure of the two paths. The pulse gate alone spreads by 33.2 to 36.1 ps
   between the corners, and the launch and PWM-rise paths only partly offset
   it, which no constraint guarantees.
-- `recov_shed_boost_in_pulse` fails its rail window by 59.7 mV above the
+- `recov_shed_boost_in_pulse` fails its rail window by 61.6 mV above the
   reference. The test forces boost by setting BOOST_CFG.ON to 0 for about 20
   cycles at a constant 60 A load at 300 kHz, which starts every pickable
   phase at once. Eight pulses of 222 ns add about 16.6 A to each inductor,
@@ -270,12 +270,14 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   of phase 7's pulse at 300 kHz, so that boost starts inside the pulse in
   which the shed lands. The shed is cancelled as it must be. The step puts
   36 mV across the 0.3 mOhm ESR within 120 ns, before any error sample can
-  act, and the rail falls 39.3 mV, so no controller can hold the 20 mV
-  window for this step. The rail then rises 36.5 mV above the reference
-  (12.9 mV when the same command is run with BOOST_CFG.EN at 0). The cycle
+  act, and the rail falls 39.0 mV, so no controller can hold the 20 mV
+  window for this step. The rail then rises 10.1 mV above the reference
+  (10.9 mV when the same command is run with BOOST_CFG.EN at 0). The cycle
   of dips and overshoots that release 1.0 showed here is gone: the rail trace
-  of the same command (`--rail-csv`) stays within 8 mV from 13.6 us after
-  the step, which the test itself does not score.
+  of the same command (`--rail-csv`) stays within 8 mV from 13.0 us after
+  the step, which the test itself does not score. The test sets BOOST_CFG.ON
+  to 12.5 mV, because at 15 mV boost no longer sets before the pulse-done
+  with the bench's present delay lines, and the case does not arise.
 - A held background retry is dropped when the rail enters OFF or LATCHED,
   and a retry held in OFF is dropped when the rail leaves OFF. The phase then
   stays coarse-only until its line next passes, which the startup
