@@ -219,6 +219,17 @@ while IFS=$'\t' read -r id _ _ _ _ _ _ _ status; do
   esac
 done <<< "$rows"
 
+# Refuse a test that is a listed known issue, because it fails without the
+# mutant and so cannot kill it
+known=$(cat "$root"/dv/tests/known_issues.txt "$root"/dv/dpc/tests/known_issues.txt 2> /dev/null \
+  | awk -F'\t' '!/^#/ && NF { print $1 }')
+while IFS=$'\t' read -r id _ _ _ _ _ test_name _ status; do
+  if [ "$status" = open ] && printf '%s\n' "$known" | grep -qx -- "$test_name"; then
+    echo "mutants: $id names $test_name, a listed known issue that fails without the mutant"
+    bad=1
+  fi
+done <<< "$rows"
+
 open_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 == "open" { print $1 }')
 equiv_ids=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^equivalent/ { print $1 }')
 closed=$(printf '%s\n' "$rows" | awk -F'\t' '$9 ~ /^waived/' | wc -l)
