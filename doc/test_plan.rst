@@ -369,7 +369,7 @@ check. It writes the table of points and hits to
 test.
 
 The last column names tests that hit each point, read from their own
-coverage data. The full ``make coverage`` run hits every one of the 112
+coverage data. The full ``make coverage`` run hits every one of the 122
 points, and none is waived.
 
 .. list-table::

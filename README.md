@@ -185,7 +185,7 @@ with it. The targets are the requirements' figures.
 | Persistent per-phase overcurrent, total overcurrent and undervoltage with their response at shutdown (HICCUP_CFG.WAIT_US 20, MAX 3) | three restarts, each FAULT_OFF left exactly at the tick the off-time rule gives (20.2 to 20.8 us after entry), then LATCHED with the cause 14 entry (index 0, action latch); stages and PWM low from F+2 after the cycle F in which each condition rises | every retry bounded | `make test` (`top_prot_oc_phase_restart_bound`, `top_prot_oc_total_restart_bound`, `top_prot_uv_restart_bound`) |
 | Load ramp of 120 A at 600 kHz with boost (ON 10 mV, OFF 5 mV) against BOOST_CFG.EN at 0 | over 1 us: 18.89 mV undershoot with boost, 38.93 mV without; over 5 us: 13.32 mV with boost, 30.38 mV without; within 1 % 9.2 us and 9.0 us after the ramp starts | | `make test` (`top_boost_ramp_1us`, `top_boost_ramp_5us`) |
 | SAR, trim hand-off (ready only on a free line), cause log, pulse, pending trigger with the timing safe point, take-out, rail state machine (with the held CAL_DONE) and one boost start per phase proofs | every property proved, unbounded (cause log with three slots); a bounded search reaches a timing safe point with a request held | | `make formal` |
-| Line and branch coverage of the RTL of both blocks | 95.8 % of lines (2,776 of 2,898), 96.0 % of branches (2,633 of 2,744) over 303 tests and the two known issues, no exclusion | 90 % | `make coverage` |
+| Line and branch coverage of the RTL of both blocks | 95.7 % of lines (2,788 of 2,912), 96.0 % of branches (2,656 of 2,766) over 317 tests and the nine known issues, no exclusion | 90 % | `make coverage` |
 | Test plan cover points of both blocks | 224 of 224 hit over every test (122 of the buck controller, 102 of the droop and power controller), none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants of the buck controller (m001 to m030, deliberate test bugs) killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
 | CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks, pinned to two cores with `taskset -c 0,1` | commit 1e5dcef: lint, elab, the test and coverage run (37 min 45 s, every test passed) and the proofs passed in 41 min 30 s, and 12 of the 15 mutant shares had passed 80 min 30 s after the start, when this was written; the run had not ended, so its total is not measured (see Known issues). Release 1.0.1 (2fc221d): the whole command passed in 1 h 28 min 25 s with 11,494 CPU seconds on a loaded machine, where a script that kept other work off the two cores also moved some of the run's processes off them (216 % of one core on average) | under 90 min on two cores | `.ci/run` under `taskset -c 0,1` |
