@@ -1165,11 +1165,10 @@ Early wins when both hold. A missing or early verdict is a bad pulse. A pulse
 cut because the stages were disabled gets no verdict. A pulse is cut when the
 stages are disabled in the cycle of its start strobe or while its pulse flop
 is set. A disable that comes after the flop has cleared at S+C+2 leaves the
-verdict. The pulse-done strobe
-never waits for the line. ``dl_tap_o`` changes only at fine-mode starts. A
-start strobe in a cycle in which the stages are disabled starts no pulse but
-still sets ``dl_tap_o`` to its k. A phase is busy from edge S to the edge that registers its
-pulse-done.
+verdict. The pulse-done strobe never waits for the line. ``dl_tap_o`` changes
+only at fine-mode starts. A start strobe in a cycle in which the stages are
+disabled starts no pulse but still sets ``dl_tap_o`` to its k. A phase is busy
+from edge S to the edge that registers its pulse-done.
 
 Calibration
 -----------
