@@ -188,7 +188,7 @@ with it. The targets are the requirements' figures.
 | Line and branch coverage of the RTL of both blocks | 95.7 % of lines (2,788 of 2,912), 96.0 % of branches (2,656 of 2,766) over 317 tests and the nine known issues, no exclusion | 90 % | `make coverage` |
 | Test plan cover points of both blocks | 224 of 224 hit over every test (122 of the buck controller, 102 of the droop and power controller), none waived | every point hit or waived with a reason | `make coverage` |
 | Mutants of the buck controller (m001 to m030, deliberate test bugs) killed or proved equivalent | 24 killed; 6 (m002 to m004, m007, m009, m011) proved equivalent by eqy, unbounded (k-induction), at the ports of their unit or of the top level | every one killed or proved equivalent, two waived at most | `make mutants` |
-| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks, pinned to two cores with `taskset -c 0,1` | commit 1e5dcef: lint, elab, the test and coverage run (37 min 45 s, every test passed) and the proofs passed in 41 min 30 s, and 12 of the 15 mutant shares had passed 80 min 30 s after the start, when this was written; the run had not ended, so its total is not measured (see Known issues). Release 1.0.1 (2fc221d): the whole command passed in 1 h 28 min 25 s with 11,494 CPU seconds on a loaded machine, where a script that kept other work off the two cores also moved some of the run's processes off them (216 % of one core on average) | under 90 min on two cores | `.ci/run` under `taskset -c 0,1` |
+| CI test command (`make lint elab test formal coverage mutants`, as `.ci/run` gives it) on a clean clone with an empty HOME, both blocks, pinned to two cores with `taskset -c 0,1` | commit 46936ec: passed in 70 min 4 s (lint, elab, the test and coverage run in 39 min 12 s with every test passed but the nine known issues, the proofs, then the 15 mutant shares), while other runs used the remaining six cores; the same command on six cores (`taskset -c 2-7`) passed in 27 min 19 s | under 90 min on two cores | `.ci/run` under `taskset` |
 | Synthesis of the full design at 2.5 ns, slow corner | 43,024 cells, 6,977 um2; worst slack before layout +147 ps on the core clock, +1,580 ps on the ring clocks (worst of nine) and +192 ps at the outputs; +144 ps in the synthesis tool's layout estimate | no negative slack | `make synth` |
 | Layout of the full design, 2.5 ns core and ring clocks, slow (WC) and fast (BC) corners | every net routed, no router DRC violation; worst setup slack +83.1 ps (WC) and +166.2 ps (BC), worst hold slack +58.7 ps (WC) and +26.7 ps (BC); 50,333 standard cells in the flow's final report, 7,476 um2 at 48 % utilization | every net routed, no DRC violation, no negative slack | `make pnr` |
 | Routed netlist against the RTL | proved equal | proved equal | `make pnr` (`make pnr-equiv` alone) |
@@ -292,19 +292,8 @@ Each item is also in `dv/tests/known_issues.txt` where a test shows it.
   scored again from the moment power good returns. The runs do not check by
   themselves that a retry was held when the rail stopped. Their logs show it
   for the present design: the hiccup at 410 us comes between the first
-  failure (402 us) and the first retry (416 us), and the shutdown at 419 us
+  failure (402 us) and the first retry (416 us), and the shutdown at 420 us
   while the second retry is held.
-- The CI time on two cores is not measured to the end for this release. The
-  run of commit 1e5dcef pinned to two cores (`taskset -c 0,1`, clean clone,
-  empty HOME) had passed lint, elab, every test with coverage and every
-  proof after 41 min 30 s, and 12 of its 15 mutant shares after 80 min 30 s,
-  with other work on the remaining six cores. The three shares left take
-  about 7 to 10 min each there, run side by side, so the whole run is
-  expected near 88 to 90 min, at the 90 min aim. The only
-  saving made here is that the droop and power controller's mutants build its
-  reference model once. The mutant builds (about 85 s of CPU each for that
-  block, most of it compiling the verilated model) are the largest share
-  left to cut.
 - The bracket check has no margin for drift during an attempt (see Drift
   during an attempt in the specification). The drift test logs one bracket
   failure at startup, whose retry passes.
