@@ -1215,11 +1215,11 @@ lines in parallel. An attempt is:
    the target must be at most BRACKET_LIMIT counts.
 
 The trim takes each trial code in the gap before its window. During every
-window the ring is also watched continuously: no Gray change for STALL_LIMIT
-cycles, or a count below MIN_COUNT, stops the attempt as a stopped ring, and
-a count above MAX_COUNT as a runaway ring. CAL_TABLE and CAL_COUNT take the
-result of every finished attempt. The ring is disabled at the end of every
-attempt, pass or fail.
+window the ring is also watched continuously: no Gray change for more than
+STALL_LIMIT cycles, or a count below MIN_COUNT, stops the attempt as a stopped
+ring, and a count above MAX_COUNT as a runaway ring. CAL_TABLE and CAL_COUNT
+take the result of every finished attempt. The ring is disabled at the end of
+every attempt, pass or fail.
 
 Causes
 ~~~~~~
