@@ -994,11 +994,12 @@ left fine mode), and a return given up because the phase is no longer wanted
 ends with no strobe, so a later return strobes ``add`` again. A returning
 phase in RECAL can still move to OUT by the last row.
 
-The calibration engine starts an attempt on ``recal``, so calibrating can rise
-a few cycles after the phase enters RECAL, and RECAL is left only once it has
-risen and fallen. A phase whose line never starts an attempt stays in RECAL,
-which differs from OUT only in what is shown, and returns from it in the same
-way.
+The calibration engine starts an attempt on the phase's line in the cycle
+after the ``recal`` strobe when the line is free and the rail is not in
+LATCHED (see Attempt starts for a busy line), and RECAL is left for OUT only
+once calibrating has risen and fallen. A phase whose line never starts an
+attempt stays in RECAL, which differs from OUT only in what is shown, and
+returns from it in the same way.
 
 As an example, with a 300 kHz pulse started at edge S, a PHASE_EN clear that
 reaches the live copy ten cycles later and a set twenty cycles after that, the
